@@ -1,0 +1,1 @@
+rtl/auction/crl_auction.sv

@@ -1,0 +1,1 @@
+rtl/control/crl_control.sv

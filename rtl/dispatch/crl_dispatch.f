@@ -1,0 +1,1 @@
+rtl/dispatch/crl_dispatch.sv

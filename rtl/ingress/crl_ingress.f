@@ -1,0 +1,1 @@
+rtl/ingress/crl_ingress.sv

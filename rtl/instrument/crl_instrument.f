@@ -1,0 +1,1 @@
+rtl/instrument/crl_instrument.sv

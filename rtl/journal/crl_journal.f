@@ -1,0 +1,1 @@
+rtl/journal/crl_journal.sv

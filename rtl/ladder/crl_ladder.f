@@ -1,0 +1,1 @@
+rtl/ladder/crl_ladder.sv

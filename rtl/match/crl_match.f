@@ -1,0 +1,1 @@
+rtl/match/crl_match.sv

@@ -1,0 +1,1 @@
+rtl/order_pool/crl_order_pool.sv

@@ -1,0 +1,1 @@
+rtl/report/crl_report.sv

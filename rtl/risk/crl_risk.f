@@ -1,0 +1,1 @@
+rtl/risk/crl_risk.sv

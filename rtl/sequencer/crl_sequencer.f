@@ -1,0 +1,1 @@
+rtl/sequencer/crl_sequencer.sv
