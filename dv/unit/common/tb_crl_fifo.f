@@ -1,0 +1,3 @@
+rtl/crl_pkg.sv
+rtl/common/crl_fifo.sv
+dv/unit/common/tb_crl_fifo.sv

@@ -1,0 +1,3 @@
+rtl/crl_pkg.sv
+rtl/common/crl_ram_1rw.sv
+dv/unit/common/tb_crl_ram_1rw.sv
