@@ -1,1 +1,2 @@
+rtl/instrument/crl_instrument_divider.sv
 rtl/instrument/crl_instrument.sv

@@ -1,0 +1,503 @@
+// ============================================================================
+// crl_risk_check.sv
+// Fixed-latency message checks of the front pipeline
+// ============================================================================
+
+module crl_risk_check #(
+    parameter crl_pkg::crl_cfg_t Cfg = crl_pkg::CfgDefault
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                  in_valid_i,
+    input crl_pkg::crl_seq_msg_t in_msg_i,
+    input logic                  accept_orders_i,
+
+    // Session table
+    output logic                          session_read_o,
+    output logic [ crl_pkg::SessionW-1:0] session_index_o,
+    input  logic [                   7:0] session_permissions_i,
+    input  logic [   crl_pkg::GroupW-1:0] session_group_i,
+    input  logic [crl_pkg::NotionalW-1:0] session_limit_i,
+
+    // Instrument static table
+    output logic                                           inst_read_o,
+    output logic                      [crl_pkg::InstW-1:0] inst_index_o,
+    input  crl_pkg::crl_inst_static_t                      inst_data_i,
+
+    output logic                                       out_valid_o,
+    output crl_pkg::crl_reason_e                       out_reason_o,
+    output logic                 [ crl_pkg::TickW-1:0] out_tick_o,
+    output logic                 [ crl_pkg::TickW-1:0] out_band_o,
+    output logic                 [crl_pkg::GroupW-1:0] out_group_o
+);
+
+  import crl_pkg::*;
+
+  localparam int unsigned Stages = 9;
+  localparam int unsigned MulStart = 3;
+  localparam int unsigned MulBack = MulStart + MulLatency;
+  localparam int unsigned MulEnd = MulBack + MulLatency;
+  localparam logic [TickW-1:0] LastTick = TickW'(Cfg.NumTicks - 1);
+  localparam logic [TickW-1:0] MaxBand = '1;
+
+  typedef struct packed {
+    // message class
+    logic                 unknown;
+    logic                 is_new;
+    logic                 needs_range;
+    logic                 needs_defined;
+    logic                 needs_price;
+    logic                 needs_lot;
+    logic                 needs_aux;
+    logic                 needs_notional;
+    logic                 is_market;
+    logic                 side;
+    logic                 in_range;
+    // fields
+    logic [31:0]          price;
+    logic [31:0]          quantity;
+    logic [31:0]          aux;
+    logic [31:0]          magnitude;
+    // session and field checks
+    logic                 field_bad;
+    logic                 unsupported;
+    logic                 permission_bad;
+    logic [GroupW-1:0]    group;
+    logic [NotionalW-1:0] limit;
+    // instrument
+    logic                 inst_bad;
+    logic                 closed;
+    logic                 negative;
+    logic [31:0]          offset;
+    logic                 tick_one;
+    logic                 lot_one;
+    logic [15:0]          tick_size;
+    logic [15:0]          lot_size;
+    logic [31:0]          tick_recip;
+    logic [31:0]          lot_recip;
+    logic [15:0]          max_lots;
+    logic [TickW-1:0]     band;
+    // products
+    logic                 notional_bad;
+    logic [31:0]          ticks;
+    logic [31:0]          lots;
+  } check_t;
+
+  // --------------------------------------------------------------------------
+  // Stage 0: decode and table reads
+  // --------------------------------------------------------------------------
+
+  // verilator lint_off UNUSEDSIGNAL  // overlapping body views, each reads its own fields
+  crl_header_t             header;
+  crl_body_new_t           new_body;
+  crl_body_modify_t        modify_body;
+  crl_body_ref_t           ref_body;
+  crl_body_mass_t          mass_body;
+  // verilator lint_on UNUSEDSIGNAL
+  logic             [15:0] instrument;
+  logic                    instrument_in_range;
+  check_t                  decoded;
+
+  assign header              = in_msg_i.frame.header;
+  assign new_body            = crl_body_new_t'(in_msg_i.frame.body);
+  assign modify_body         = crl_body_modify_t'(in_msg_i.frame.body);
+  assign ref_body            = crl_body_ref_t'(in_msg_i.frame.body);
+  assign mass_body           = crl_body_mass_t'(in_msg_i.frame.body);
+
+  // Every body that names an instrument holds it in bits 15:0
+  assign instrument          = mass_body.instrument;
+  assign instrument_in_range = 32'(instrument) < Cfg.NumInstruments;
+
+  always_comb begin
+    decoded          = '0;
+    decoded.in_range = instrument_in_range;
+    decoded.side     = new_body.side;
+
+    unique case (header.msg_type)
+      MsgNewOrder: begin
+        decoded.is_new = 1'b1;
+        decoded.needs_range = 1'b1;
+        decoded.needs_defined = 1'b1;
+        decoded.is_market = new_body.ord_type == OrdMarket;
+        decoded.needs_price = new_body.ord_type != OrdMarket;
+        decoded.needs_lot = 1'b1;
+        decoded.needs_aux = (new_body.ord_type == OrdIceberg) | (new_body.ord_type == OrdMinQty);
+        decoded.needs_notional = new_body.ord_type != OrdMarket;
+        decoded.price = new_body.price;
+        decoded.quantity = new_body.quantity;
+        decoded.aux = new_body.aux_qty;
+      end
+      MsgCancel, MsgTradingState, MsgIndicative, MsgAdminMassCancel: begin
+        decoded.needs_range   = 1'b1;
+        decoded.needs_defined = 1'b1;
+      end
+      MsgModify: begin
+        decoded.needs_range   = 1'b1;
+        decoded.needs_defined = 1'b1;
+        decoded.needs_price   = 1'b1;
+        decoded.needs_lot     = 1'b1;
+        decoded.price         = modify_body.price;
+        decoded.quantity      = modify_body.quantity;
+      end
+      MsgMassCancel: begin
+        decoded.needs_range   = instrument != AllInstruments;
+        decoded.needs_defined = instrument != AllInstruments;
+      end
+      MsgInstDefine: begin
+        decoded.needs_range = 1'b1;
+      end
+      MsgRefPrice: begin
+        decoded.needs_range   = 1'b1;
+        decoded.needs_defined = 1'b1;
+        decoded.needs_price   = 1'b1;
+        decoded.price         = ref_body.price;
+      end
+      MsgSessionDefine, MsgGlobal: begin
+      end
+      default: begin
+        decoded.unknown = 1'b1;
+      end
+    endcase
+  end
+
+  assign session_read_o = in_valid_i;
+  assign session_index_o = (32'(header.session) < Cfg.NumSessions) ? SessionW'(header.session) : '0;
+  assign inst_read_o = in_valid_i;
+  assign inst_index_o = instrument_in_range ? InstW'(instrument) : '0;
+
+  // --------------------------------------------------------------------------
+  // Check pipeline
+  // --------------------------------------------------------------------------
+
+  logic   [Stages:1] valid_q;
+  check_t [Stages:1] stage_q;
+  logic   [   127:0] body_q;
+  logic   [     7:0] msg_type_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Stages-1:1], in_valid_i};
+    end
+  end
+
+  // Stage 1: field checks and session permissions
+  // verilator lint_off UNUSEDSIGNAL  // overlapping body views, each reads its own fields
+  crl_body_new_t     body_new;
+  crl_body_inst_t    body_inst;
+  crl_body_state_t   body_state;
+  crl_body_session_t body_session;
+  // verilator lint_on UNUSEDSIGNAL
+  logic              new_field_bad;
+  logic              new_unsupported;
+  logic              new_permission_bad;
+  check_t            checked;
+
+  assign body_new = crl_body_new_t'(body_q);
+  assign body_inst = crl_body_inst_t'(body_q);
+  assign body_state = crl_body_state_t'(body_q);
+  assign body_session = crl_body_session_t'(body_q);
+
+  assign new_field_bad = (body_new.ord_type > OrdMinQty) | (body_new.tif > TifFok) |
+      (body_new.stp_mode > StpDecrement) | (stage_q[1].quantity == '0) |
+      (stage_q[1].needs_aux & ((stage_q[1].aux == '0) | (stage_q[1].aux > stage_q[1].quantity))) |
+      (body_new.post_only & ((body_new.ord_type == OrdMarket) | (body_new.tif != TifDay)));
+
+  assign new_unsupported = ((body_new.ord_type == OrdIceberg) & !Cfg.EnIceberg) |
+      ((body_new.stp_mode != StpNone) & !Cfg.EnStp);
+
+  assign new_permission_bad = !session_permissions_i[PermTrade] |
+      ((body_new.ord_type == OrdMarket) & !session_permissions_i[PermMarket]) |
+      ((body_new.ord_type == OrdIceberg) & !session_permissions_i[PermIceberg]) |
+      ((body_new.tif == TifFok) & !session_permissions_i[PermFok]);
+
+  always_comb begin
+    checked           = stage_q[1];
+    checked.group     = session_group_i;
+    checked.limit     = session_limit_i;
+    checked.magnitude = stage_q[1].price[31] ? -stage_q[1].price : stage_q[1].price;
+    unique case (msg_type_q)
+      MsgNewOrder: begin
+        checked.field_bad      = new_field_bad;
+        checked.unsupported    = new_unsupported;
+        checked.permission_bad = new_permission_bad;
+      end
+      MsgModify: begin
+        checked.field_bad = stage_q[1].quantity == '0;
+      end
+      MsgInstDefine: begin
+        checked.field_bad = body_inst.enable &
+            ((body_inst.tick_size == '0) | (body_inst.lot_size == '0));
+      end
+      MsgTradingState: begin
+        checked.field_bad   = body_state.state > StateHalted;
+        checked.unsupported = (body_state.state == StateCall) & !Cfg.EnAuction;
+      end
+      MsgSessionDefine: begin
+        checked.field_bad = 32'(body_session.session) >= Cfg.NumSessions;
+      end
+      MsgIndicative: begin
+        checked.unsupported = !Cfg.EnAuction;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // Stage 2: instrument row
+  check_t             located;
+  logic signed [32:0] offset;
+
+  assign offset = $signed(
+      {stage_q[2].price[31], stage_q[2].price}
+  ) - $signed(
+      {inst_data_i.base_price[31], inst_data_i.base_price}
+  );
+
+  always_comb begin
+    located = stage_q[2];
+    located.inst_bad   = (stage_q[2].needs_range & !stage_q[2].in_range) |
+        (stage_q[2].needs_defined & !inst_data_i.valid);
+    located.closed = !accept_orders_i;
+    located.negative = offset[32];
+    located.offset = offset[31:0];
+    located.tick_one = inst_data_i.tick_size == 16'd1;
+    located.lot_one = inst_data_i.lot_size == 16'd1;
+    located.tick_size = inst_data_i.tick_size;
+    located.lot_size = inst_data_i.lot_size;
+    located.tick_recip = inst_data_i.tick_recip;
+    located.lot_recip = inst_data_i.lot_recip;
+    located.max_lots = inst_data_i.max_lots;
+    if (!Cfg.EnPriceBand) begin
+      located.band = '0;
+    end else if (inst_data_i.band_ticks > 16'(MaxBand)) begin
+      located.band = MaxBand;
+    end else begin
+      located.band = TickW'(inst_data_i.band_ticks);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Reciprocal, notional and multiply-back products
+  // --------------------------------------------------------------------------
+
+  logic          tick_product_valid;
+  logic          lot_product_valid;
+  logic          aux_product_valid;
+  logic          notional_product_valid;
+  logic          tick_check_valid;
+  logic          lot_check_valid;
+  logic          aux_check_valid;
+  // verilator lint_off UNUSEDSIGNAL  // stage taps and products read in part
+  check_t        start;
+  check_t        back;
+  logic   [63:0] tick_product;
+  logic   [63:0] lot_product;
+  logic   [63:0] aux_product;
+  // verilator lint_on UNUSEDSIGNAL
+  logic   [63:0] notional_product;
+  logic   [63:0] tick_check;
+  logic   [63:0] lot_check;
+  logic   [63:0] aux_check;
+  logic   [31:0] aux_lots;
+  check_t        divided;
+
+  assign start = stage_q[MulStart];
+  assign back  = stage_q[MulBack];
+
+  crl_mul32 u_tick_mul (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (valid_q[MulStart]),
+      .a_i        (start.offset),
+      .b_i        (start.tick_recip),
+      .out_valid_o(tick_product_valid),
+      .product_o  (tick_product)
+  );
+
+  crl_mul32 u_lot_mul (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (valid_q[MulStart]),
+      .a_i        (start.quantity),
+      .b_i        (start.lot_recip),
+      .out_valid_o(lot_product_valid),
+      .product_o  (lot_product)
+  );
+
+  crl_mul32 u_aux_mul (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (valid_q[MulStart]),
+      .a_i        (start.aux),
+      .b_i        (start.lot_recip),
+      .out_valid_o(aux_product_valid),
+      .product_o  (aux_product)
+  );
+
+  crl_mul32 u_notional_mul (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (valid_q[MulStart]),
+      .a_i        (start.magnitude),
+      .b_i        (start.quantity),
+      .out_valid_o(notional_product_valid),
+      .product_o  (notional_product)
+  );
+
+  // A unit size has a reciprocal of 2^32, which does not fit, so the
+  // dividend is taken as the quotient directly.
+  always_comb begin
+    divided = back;
+    divided.ticks = back.tick_one ? back.offset : tick_product[63:32];
+    divided.lots = back.lot_one ? back.quantity : lot_product[63:32];
+    divided.notional_bad = (notional_product[63:NotionalW] != '0) |
+        (notional_product[NotionalW-1:0] > back.limit);
+  end
+
+  assign aux_lots = back.lot_one ? back.aux : aux_product[63:32];
+
+  crl_mul32 u_tick_check (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (valid_q[MulBack]),
+      .a_i        (divided.ticks),
+      .b_i        ({16'd0, back.tick_size}),
+      .out_valid_o(tick_check_valid),
+      .product_o  (tick_check)
+  );
+
+  crl_mul32 u_lot_check (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (valid_q[MulBack]),
+      .a_i        (divided.lots),
+      .b_i        ({16'd0, back.lot_size}),
+      .out_valid_o(lot_check_valid),
+      .product_o  (lot_check)
+  );
+
+  crl_mul32 u_aux_check (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (valid_q[MulBack]),
+      .a_i        (aux_lots),
+      .b_i        ({16'd0, back.lot_size}),
+      .out_valid_o(aux_check_valid),
+      .product_o  (aux_check)
+  );
+
+  // --------------------------------------------------------------------------
+  // Stage registers
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i) begin
+    stage_q[1] <= decoded;
+    body_q     <= in_msg_i.frame.body;
+    msg_type_q <= header.msg_type;
+    stage_q[2] <= checked;
+    stage_q[3] <= located;
+    for (int stage = 4; stage <= Stages; stage++) begin
+      stage_q[stage] <= (stage == MulBack + 1) ? divided : stage_q[stage-1];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Reason
+  // --------------------------------------------------------------------------
+
+  // verilator lint_off UNUSEDSIGNAL  // stage tap read in part
+  check_t      last;
+  // verilator lint_on UNUSEDSIGNAL
+  logic        off_tick;
+  logic        beyond_ladder;
+  logic        lot_bad;
+  logic        aux_bad;
+  logic        lots_over;
+  crl_reason_e reason;
+
+  assign last          = stage_q[MulEnd];
+  assign off_tick      = tick_check != {32'd0, last.offset};
+  assign beyond_ladder = last.ticks >= Cfg.NumTicks;
+  assign lot_bad       = lot_check != {32'd0, last.quantity};
+  assign aux_bad       = aux_check != {32'd0, last.aux};
+  assign lots_over     = last.lots > {16'd0, last.max_lots};
+
+  // First failure wins, in the order of the new-order checks
+  always_comb begin
+    if (last.unknown) begin
+      reason = RsnMalformed;
+    end else if (last.inst_bad) begin
+      reason = RsnBadInstrument;
+    end else if (last.is_new && last.closed) begin
+      reason = RsnMarketClosed;
+    end else if (last.permission_bad) begin
+      reason = RsnPermission;
+    end else if (last.field_bad) begin
+      reason = RsnBadField;
+    end else if (last.unsupported) begin
+      reason = RsnUnsupported;
+    end else if (last.needs_price && last.negative) begin
+      reason = RsnOutsideLadder;
+    end else if (last.needs_price && off_tick) begin
+      reason = RsnOffTick;
+    end else if (last.needs_price && beyond_ladder) begin
+      reason = RsnOutsideLadder;
+    end else if (last.needs_lot && lot_bad) begin
+      reason = RsnLotSize;
+    end else if (last.needs_lot && lots_over) begin
+      reason = RsnQtyLimit;
+    end else if (last.needs_aux && aux_bad) begin
+      reason = RsnLotSize;
+    end else if (last.needs_notional && last.notional_bad) begin
+      reason = RsnNotional;
+    end else begin
+      reason = RsnNone;
+    end
+  end
+
+  assign out_valid_o  = valid_q[Stages];
+  assign out_reason_o = reason;
+  assign out_band_o   = last.band;
+  assign out_group_o  = last.group;
+
+  always_comb begin
+    if (last.needs_price) begin
+      out_tick_o = TickW'(last.ticks);
+    end else if (last.is_market) begin
+      out_tick_o = (last.side == SideBuy) ? LastTick : '0;
+    end else begin
+      out_tick_o = '0;
+    end
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_inputs;  // sequencing fields and the feed channel pass by this unit
+  assign unused_inputs = ^{in_msg_i.gseq, in_msg_i.rob_index, inst_data_i.channel};
+  // verilator lint_on UNUSEDSIGNAL
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (MulEnd == Stages)
+    else $fatal(1, "crl_risk_check: the multiply-back result must land in the last stage");
+  end
+
+  a_products_aligned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      {tick_product_valid, lot_product_valid, aux_product_valid, notional_product_valid} ==
+      {4{valid_q[MulBack]}} &&
+      {tick_check_valid, lot_check_valid, aux_check_valid} == {3{valid_q[MulEnd]}});
+
+  a_exact_tick :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o && reason == RsnNone && last.needs_price |->
+      64'(last.ticks) * 64'(last.tick_size) == 64'(last.offset));
+`endif
+
+endmodule
