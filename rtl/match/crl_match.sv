@@ -4,103 +4,1336 @@
 // ============================================================================
 
 module crl_match #(
-  parameter crl_pkg::crl_cfg_t Cfg = crl_pkg::CfgDefault
+    parameter crl_pkg::crl_cfg_t Cfg = crl_pkg::CfgDefault
 ) (
-  input  logic                                  clk_i,
-  input  logic                                  rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Issue from the dispatcher
-  input  logic                                  issue_valid_i,
-  output logic                                  issue_ready_o,
-  input  crl_pkg::crl_issue_t                   issue_i,
+    // Issue from the dispatcher
+    input  logic                issue_valid_i,
+    output logic                issue_ready_o,
+    input  crl_pkg::crl_issue_t issue_i,
 
-  // Completion or park
-  output logic                                  finish_valid_o,
-  output crl_pkg::crl_finish_t                  finish_o,
-  output logic                                  book_idle_o,
-  input  logic [crl_pkg::RobW-1:0]              rob_head_i,
+    // Completion or park
+    output logic                                     finish_valid_o,
+    output crl_pkg::crl_finish_t                     finish_o,
+    output logic                                     book_idle_o,
+    input  logic                 [crl_pkg::RobW-1:0] rob_head_i,
 
-  // Results to the reorder buffer
-  output logic                                  result_valid_o,
-  output crl_pkg::crl_rob_result_t              result_o,
-  input  logic                                  result_stall_i,
+    // Results to the reorder buffer
+    output logic                     result_valid_o,
+    output crl_pkg::crl_rob_result_t result_o,
+    input  logic                     result_stall_i,
 
-  // Instrument dynamic state
-  output logic                                  dyn_read_o,
-  output logic [crl_pkg::InstW-1:0]             dyn_read_index_o,
-  input  crl_pkg::crl_inst_dyn_t                dyn_read_data_i,
-  output logic                                  dyn_write_o,
-  output logic [crl_pkg::InstW-1:0]             dyn_write_index_o,
-  output crl_pkg::crl_inst_dyn_t                dyn_write_data_o,
+    // Instrument dynamic state
+    output logic                                        dyn_read_o,
+    output logic                   [crl_pkg::InstW-1:0] dyn_read_index_o,
+    input  crl_pkg::crl_inst_dyn_t                      dyn_read_data_i,
+    output logic                                        dyn_write_o,
+    output logic                   [crl_pkg::InstW-1:0] dyn_write_index_o,
+    output crl_pkg::crl_inst_dyn_t                      dyn_write_data_o,
 
-  // Order data
-  output logic                                  order_req_o,
-  output logic                                  order_we_o,
-  output logic [crl_pkg::SlotW-1:0]             order_addr_o,
-  output crl_pkg::crl_order_t                   order_wdata_o,
-  input  crl_pkg::crl_order_t                   order_rdata_i,
+    // Order data
+    output logic                                     order_req_o,
+    output logic                                     order_we_o,
+    output logic                [crl_pkg::SlotW-1:0] order_addr_o,
+    output crl_pkg::crl_order_t                      order_wdata_o,
+    input  crl_pkg::crl_order_t                      order_rdata_i,
 
-  // Level next links
-  output logic                                  next_req_o,
-  output logic                                  next_we_o,
-  output logic [crl_pkg::SlotW-1:0]             next_addr_o,
-  output logic [crl_pkg::SlotW-1:0]             next_wdata_o,
-  input  logic [crl_pkg::SlotW-1:0]             next_rdata_i,
+    // Level next links
+    output logic                      next_req_o,
+    output logic                      next_we_o,
+    output logic [crl_pkg::SlotW-1:0] next_addr_o,
+    output logic [crl_pkg::SlotW-1:0] next_wdata_o,
+    input  logic [crl_pkg::SlotW-1:0] next_rdata_i,
 
-  // Level prev links
-  output logic                                  prev_req_o,
-  output logic                                  prev_we_o,
-  output logic [crl_pkg::SlotW-1:0]             prev_addr_o,
-  output logic [crl_pkg::SlotW-1:0]             prev_wdata_o,
-  input  logic [crl_pkg::SlotW-1:0]             prev_rdata_i,
+    // Level prev links
+    output logic                      prev_req_o,
+    output logic                      prev_we_o,
+    output logic [crl_pkg::SlotW-1:0] prev_addr_o,
+    output logic [crl_pkg::SlotW-1:0] prev_wdata_o,
+    input  logic [crl_pkg::SlotW-1:0] prev_rdata_i,
 
-  // Session list walk for a session mass cancel
-  output logic                                  session_head_read_o,
-  output logic [crl_pkg::SessionW-1:0]          session_head_index_o,
-  input  logic                                  session_head_valid_i,
-  input  logic [crl_pkg::SlotW-1:0]             session_head_i,
-  output logic                                  session_next_read_o,
-  output logic [crl_pkg::SlotW-1:0]             session_next_index_o,
-  input  logic                                  session_next_valid_i,
-  input  logic [crl_pkg::SlotW-1:0]             session_next_i,
+    // Session list walk for a session mass cancel
+    output logic                         session_head_read_o,
+    output logic [crl_pkg::SessionW-1:0] session_head_index_o,
+    input  logic                         session_head_valid_i,
+    input  logic [   crl_pkg::SlotW-1:0] session_head_i,
+    output logic                         session_next_read_o,
+    output logic [   crl_pkg::SlotW-1:0] session_next_index_o,
+    input  logic                         session_next_valid_i,
+    input  logic [   crl_pkg::SlotW-1:0] session_next_i,
 
-  // Level entries
-  output logic                                  level_req_o,
-  output logic                                  level_we_o,
-  output logic [crl_pkg::InstW:0]               level_row_o,
-  output logic [crl_pkg::TickW-1:0]             level_tick_o,
-  output crl_pkg::crl_level_t                   level_wdata_o,
-  input  crl_pkg::crl_level_t                   level_rdata_i,
+    // Level entries
+    output logic                                     level_req_o,
+    output logic                                     level_we_o,
+    output logic                [  crl_pkg::InstW:0] level_row_o,
+    output logic                [crl_pkg::TickW-1:0] level_tick_o,
+    output crl_pkg::crl_level_t                      level_wdata_o,
+    input  crl_pkg::crl_level_t                      level_rdata_i,
 
-  // Occupancy bitmap rows, one per instrument side
-  output logic                                  bitmap_read_o,
-  output logic [crl_pkg::InstW:0]               bitmap_read_row_o,
-  input  logic [Cfg.NumTicks-1:0]               bitmap_read_data_i,
-  output logic                                  bitmap_write_o,
-  output logic [crl_pkg::InstW:0]               bitmap_write_row_o,
-  output logic [Cfg.NumTicks-1:0]               bitmap_write_data_o,
+    // Occupancy bitmap rows, one per instrument side
+    output logic                    bitmap_read_o,
+    output logic [crl_pkg::InstW:0] bitmap_read_row_o,
+    input  logic [Cfg.NumTicks-1:0] bitmap_read_data_i,
+    output logic                    bitmap_write_o,
+    output logic [crl_pkg::InstW:0] bitmap_write_row_o,
+    output logic [Cfg.NumTicks-1:0] bitmap_write_data_o,
 
-  // Find-first-set
-  output logic                                  ffs_valid_o,
-  output logic                                  ffs_highest_o,
-  output logic [Cfg.NumTicks-1:0]               ffs_bits_o,
-  input  logic                                  ffs_valid_i,
-  input  logic                                  ffs_found_i,
-  input  logic [crl_pkg::TickW-1:0]             ffs_index_i,
+    // Find-first-set
+    output logic                      ffs_valid_o,
+    output logic                      ffs_highest_o,
+    output logic [  Cfg.NumTicks-1:0] ffs_bits_o,
+    input  logic                      ffs_valid_i,
+    input  logic                      ffs_found_i,
+    input  logic [crl_pkg::TickW-1:0] ffs_index_i,
 
-  // Auction evaluator
-  output logic                                  auction_valid_o,
-  output logic                                  auction_totals_o,
-  output crl_pkg::crl_auction_ctx_t             auction_ctx_o,
-  output logic [crl_pkg::TickW-1:0]             auction_ref_tick_o,
-  output logic [1:0]                            auction_tick_valid_o,
-  output logic [1:0][crl_pkg::TickW-1:0]        auction_tick_o,
-  output logic [1:0][47:0]                      auction_buy_qty_o,
-  output logic [1:0][47:0]                      auction_sell_qty_o,
-  input  logic                                  auction_valid_i,
-  input  crl_pkg::crl_auction_ctx_t             auction_ctx_i,
+    // Auction evaluator
+    output logic                                                               auction_valid_o,
+    output logic                                                               auction_totals_o,
+    output crl_pkg::crl_auction_ctx_t                                          auction_ctx_o,
+    output logic                      [crl_pkg::TickW-1:0]                     auction_ref_tick_o,
+    output logic                      [               1:0]                     auction_tick_valid_o,
+    output logic                      [               1:0][crl_pkg::TickW-1:0] auction_tick_o,
+    output logic                      [               1:0][              47:0] auction_buy_qty_o,
+    output logic                      [               1:0][              47:0] auction_sell_qty_o,
+    input  logic                                                               auction_valid_i,
+    input  crl_pkg::crl_auction_ctx_t                                          auction_ctx_i,
 
-  output crl_pkg::crl_events_t                  events_o
+    output crl_pkg::crl_events_t events_o
 );
+
+
+  import crl_pkg::*;
+
+  localparam int unsigned IdSlotBits = id_slot_w(Cfg);
+  localparam int unsigned GenBits = id_gen_w(Cfg);
+  localparam int unsigned TickBits = $clog2(Cfg.NumTicks);
+  localparam int unsigned SettleBits = 4;
+
+  localparam logic [TickW-1:0] TopTick = TickW'(Cfg.NumTicks - 1);
+
+  // The pool finishes a retired beat's list update within eight cycles, and
+  // a session mass cancel is a barrier, so waiting that long after issue
+  // guarantees the walk sees every older message's links.
+  localparam logic [SettleBits-1:0] PoolSettleCycles = SettleBits'(8);
+
+  // crl_order_t has no post-only field, so the flag rides in the top bit of
+  // the row's session_seq, which nothing else reads.
+  localparam int unsigned PostOnlyBit = 31;
+
+  localparam logic [3:0] PhStart = 4'd0;
+  localparam logic [3:0] PhMatch = 4'd1;
+
+  typedef logic [Cfg.NumTicks-1:0] bits_t;
+
+  typedef enum logic [5:0] {
+    StIdle,
+    StTarget0,
+    StTarget1,
+    StFetch0,
+    StFetch1,
+    StFetch2,
+    StFetch3,
+    StFetch4,
+    StCross,
+    StFill0,
+    StFill1,
+    StFill2,
+    StFill3,
+    StLevelWait,
+    StLevelData,
+    StRemainder,
+    StPlace0,
+    StPlace1,
+    StPlace2,
+    StPlace3,
+    StUnlink0,
+    StUnlink1,
+    StUnlink2,
+    StUnlink3,
+    StSettle,
+    StWalkHead,
+    StWalkHeadData,
+    StWalk0,
+    StWalk1,
+    StMassDone,
+    StDyn0,
+    StDyn1,
+    StNext
+  } state_e;
+
+  typedef enum logic [2:0] {
+    OpDone,
+    OpFill,
+    OpCross,
+    OpRemainder,
+    OpWalk,
+    OpMassDone
+  } op_e;
+
+  typedef enum logic [1:0] {
+    UnlinkCancel,
+    UnlinkMove,
+    UnlinkReduce,
+    UnlinkMass
+  } unlink_e;
+
+  typedef struct packed {
+    logic [OrderIdW-1:0] id;
+    crl_side_e           side;
+    logic                market;
+    logic                immediate;
+    logic                post_only;
+    logic                modify;
+    logic [GroupW-1:0]   stp_group;
+    logic [SessionW-1:0] session;
+    logic [TickW-1:0]    tick;
+    logic [PriceW-1:0]   price;
+    logic [QtyW-1:0]     peak;
+  } aggressor_t;
+
+  // --------------------------------------------------------------------------
+  // Registers
+  // --------------------------------------------------------------------------
+
+  state_e                           state_q;
+  state_e                           state_d;
+  crl_book_msg_t                    msg_q;
+  crl_ctx_t                         ctx_q;
+  logic            [           1:0] ops_q;
+  op_e                              next_op_q;
+  aggressor_t                       agg_q;
+  logic            [     TickW-1:0] limit_q;
+  logic                             band_active_q;
+  logic                             band_reject_q;
+  crl_inst_dyn_t                    dyn_q;
+  bits_t                            opp_bits_q;
+  bits_t                            own_bits_q;
+  logic                             best_found_q;
+  logic            [     TickW-1:0] best_tick_q;
+  logic                             crossing_q;
+  crl_level_t                       level_q;
+  logic            [     TickW-1:0] cur_tick_q;
+  logic            [     SlotW-1:0] head_slot_q;
+  crl_order_t                       head_q;
+  logic            [     SlotW-1:0] next_slot_q;
+  logic            [      QtyW-1:0] fill_qty_q;
+  logic                             level_empty_q;
+  logic                             level_loaded_q;
+  logic                             ffs_done_q;
+  logic                             ffs_found_q;
+  logic            [     TickW-1:0] ffs_tick_q;
+  crl_order_t                       target_q;
+  unlink_e                          unlink_mode_q;
+  crl_level_t                       unlink_level_q;
+  logic            [     SlotW-1:0] link_next_q;
+  logic            [     SlotW-1:0] link_prev_q;
+  logic            [     SlotW-1:0] walk_next_q;
+  logic                             walk_next_valid_q;
+  logic            [SettleBits-1:0] settle_q;
+
+  logic                             result_valid_q;
+  crl_rob_result_t                  result_q;
+  logic                             finish_valid_q;
+  crl_finish_t                      finish_q;
+
+  // --------------------------------------------------------------------------
+  // Common terms
+  // --------------------------------------------------------------------------
+
+  logic            [       InstW:0] opp_row;
+  logic            [       InstW:0] own_row;
+  logic            [       InstW:0] target_row;
+  logic            [     SlotW-1:0] target_slot;
+  logic                             target_in_range;
+  logic            [     SlotW-1:0] agg_slot;
+  logic                             is_head;
+  logic                             ffs_have;
+  logic                             ffs_have_found;
+  logic            [     TickW-1:0] ffs_have_tick;
+
+  assign opp_row         = {msg_q.instrument, ~agg_q.side};
+  assign own_row         = {msg_q.instrument, agg_q.side};
+  assign target_row      = {target_q.instrument, target_q.side};
+  assign target_slot     = SlotW'(msg_q.order_id[IdSlotBits-1:0]);
+  assign target_in_range = 32'(msg_q.order_id[IdSlotBits-1:0]) < Cfg.NumOrders;
+  assign agg_slot        = SlotW'(agg_q.id[IdSlotBits-1:0]);
+  assign is_head         = msg_q.rob_index == rob_head_i;
+
+  assign ffs_have        = ffs_valid_i || ffs_done_q;
+  assign ffs_have_found  = ffs_valid_i ? ffs_found_i : ffs_found_q;
+  assign ffs_have_tick   = ffs_valid_i ? ffs_index_i : ffs_tick_q;
+
+  function automatic logic crosses(input crl_side_e side, input logic [TickW-1:0] tick,
+                                   input logic [TickW-1:0] limit);
+    return (side == SideBuy) ? (tick <= limit) : (tick >= limit);
+  endfunction
+
+  function automatic bits_t tick_bit(input logic [TickW-1:0] tick);
+    return bits_t'(1) << tick;
+  endfunction
+
+  // Ticks strictly past the given one in the walking direction of the side
+  function automatic bits_t beyond(input crl_side_e side, input logic [TickW-1:0] tick);
+    bits_t upto;
+    upto = (tick_bit(tick) << 1) - bits_t'(1);
+    return (side == SideBuy) ? ~upto : (upto >> 1) & ~tick_bit(tick);
+  endfunction
+
+  function automatic logic [QtyW-1:0] min_qty(input logic [QtyW-1:0] a, input logic [QtyW-1:0] b);
+    return (a < b) ? a : b;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Named-order checks
+  // --------------------------------------------------------------------------
+
+  crl_order_t named_row;
+  crl_reason_e named_reason;
+  logic [QtyW-1:0] named_leaves;
+
+  assign named_row    = order_rdata_i;
+  assign named_leaves = named_row.visible + named_row.hidden;
+
+  always_comb begin
+    named_reason = RsnNone;
+    if (!target_in_range || !named_row.in_use) begin
+      named_reason = RsnUnknownOrder;
+    end else if (named_row.generation != 16'(msg_q.order_id[OrderIdW-1:IdSlotBits])) begin
+      named_reason = RsnStaleOrder;
+    end else if (named_row.instrument != msg_q.instrument) begin
+      named_reason = RsnWrongInstrument;
+    end else if (named_row.session != msg_q.session) begin
+      named_reason = RsnForeignOrder;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // First-op checks of an order
+  // --------------------------------------------------------------------------
+
+  logic [  TickW:0] band_low;
+  logic [  TickW:0] band_high;
+  logic [TickW-1:0] market_limit;
+  logic             band_active;
+  logic             band_reject;
+
+  assign band_active = Cfg.EnPriceBand && (msg_q.band_ticks != '0) && dyn_read_data_i.ref_valid;
+  assign band_low = {1'b0, dyn_read_data_i.ref_tick} - {1'b0, msg_q.band_ticks};
+  assign band_high = {1'b0, dyn_read_data_i.ref_tick} + {1'b0, msg_q.band_ticks};
+  assign band_reject = band_active && !agg_q.market &&
+                       (({1'b0, agg_q.tick} > band_high) ||
+                        (!band_low[TickW] && ({1'b0, agg_q.tick} < band_low)));
+
+  always_comb begin
+    if (agg_q.side == SideBuy) begin
+      market_limit = (band_active && band_high < {1'b0, TopTick}) ? band_high[TickW-1:0] : TopTick;
+    end else begin
+      market_limit = (band_active && !band_low[TickW]) ? band_low[TickW-1:0] : '0;
+    end
+  end
+
+  crl_trade_state_e state_now;
+  logic             continuous;
+  logic             state_reject;
+  logic             post_only_reject;
+  logic             crossing_now;
+
+  assign state_now = dyn_q.state;
+  assign continuous = state_now == StateContinuous;
+  assign crossing_now = ffs_have_found && continuous && crosses(agg_q.side, ffs_have_tick, limit_q);
+
+  always_comb begin
+    unique case (state_now)
+      StateContinuous: state_reject = 1'b0;
+      StatePreOpen, StateCall: state_reject = !agg_q.modify && (agg_q.market || agg_q.immediate);
+      default: state_reject = 1'b1;
+    endcase
+  end
+
+  assign post_only_reject = agg_q.post_only && crossing_now;
+
+  // --------------------------------------------------------------------------
+  // Fill arithmetic
+  // --------------------------------------------------------------------------
+
+  logic       [QtyW-1:0] fill_visible;
+  logic       [QtyW-1:0] fill_hidden;
+  logic                  fill_refill;
+  logic                  fill_resting_done;
+  logic                  fill_level_empty;
+  logic       [QtyW-1:0] fill_remaining;
+  crl_level_t            fill_level;
+
+  crl_match_fill #(
+      .Cfg(Cfg)
+  ) u_fill (
+      .remaining_i   (ctx_q.remaining),
+      .resting_i     (head_q),
+      .level_i       (level_q),
+      .next_i        (next_slot_q),
+      .fill_qty_i    (fill_qty_q),
+      .visible_o     (fill_visible),
+      .hidden_o      (fill_hidden),
+      .refill_o      (fill_refill),
+      .resting_done_o(fill_resting_done),
+      .level_empty_o (fill_level_empty),
+      .remaining_o   (fill_remaining),
+      .level_o       (fill_level)
+  );
+
+  // --------------------------------------------------------------------------
+  // Unlink and reduce arithmetic
+  // --------------------------------------------------------------------------
+
+  logic                   unlink_is_head;
+  logic                   unlink_is_tail;
+  logic                   unlink_empties;
+  crl_level_t             unlink_level;
+  logic       [ QtyW-1:0] target_leaves;
+  logic       [ QtyW-1:0] reduce_visible;
+  logic       [ QtyW-1:0] reduce_hidden;
+  logic       [SlotW-1:0] target_slot_of_row;
+
+  assign target_slot_of_row = (unlink_mode_q == UnlinkMass) ? ctx_q.cursor_slot : target_slot;
+  assign unlink_is_head = unlink_level_q.head == target_slot_of_row;
+  assign unlink_is_tail = unlink_level_q.tail == target_slot_of_row;
+  assign unlink_empties = unlink_level_q.count == 16'd1;
+  assign target_leaves = target_q.visible + target_q.hidden;
+  assign reduce_visible = min_qty(target_q.visible, msg_q.quantity);
+  assign reduce_hidden = msg_q.quantity - reduce_visible;
+
+  always_comb begin
+    unlink_level = unlink_level_q;
+    if (unlink_mode_q == UnlinkReduce) begin
+      unlink_level.visible = unlink_level_q.visible - 48'(target_q.visible) + 48'(reduce_visible);
+      unlink_level.hidden  = unlink_level_q.hidden - 48'(target_q.hidden) + 48'(reduce_hidden);
+    end else begin
+      unlink_level.count   = unlink_level_q.count - 16'd1;
+      unlink_level.visible = unlink_level_q.visible - 48'(target_q.visible);
+      unlink_level.hidden  = unlink_level_q.hidden - 48'(target_q.hidden);
+      if (unlink_is_head) begin
+        unlink_level.head = link_next_q;
+      end
+      if (unlink_is_tail) begin
+        unlink_level.tail = link_prev_q;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Place arithmetic
+  // --------------------------------------------------------------------------
+
+  logic                  place_exists;
+  logic       [QtyW-1:0] place_visible;
+  logic       [QtyW-1:0] place_hidden;
+  crl_level_t            place_level;
+  crl_order_t            place_row;
+
+  assign place_exists = own_bits_q[limit_q[TickBits-1:0]];
+  assign place_visible = (agg_q.peak != '0) ? min_qty(
+      agg_q.peak, ctx_q.remaining
+  ) : ctx_q.remaining;
+  assign place_hidden = ctx_q.remaining - place_visible;
+
+  always_comb begin
+    place_level = level_q;
+    if (place_exists) begin
+      place_level.tail    = agg_slot;
+      place_level.count   = level_q.count + 16'd1;
+      place_level.visible = level_q.visible + 48'(place_visible);
+      place_level.hidden  = level_q.hidden + 48'(place_hidden);
+    end else begin
+      place_level.head    = agg_slot;
+      place_level.tail    = agg_slot;
+      place_level.count   = 16'd1;
+      place_level.visible = 48'(place_visible);
+      place_level.hidden  = 48'(place_hidden);
+    end
+
+    place_row                          = '0;
+    place_row.in_use                   = 1'b1;
+    place_row.generation               = 16'(agg_q.id[OrderIdW-1:IdSlotBits]);
+    place_row.instrument               = msg_q.instrument;
+    place_row.side                     = agg_q.side;
+    place_row.tick                     = limit_q;
+    place_row.price                    = agg_q.price;
+    place_row.visible                  = place_visible;
+    place_row.hidden                   = place_hidden;
+    place_row.peak                     = agg_q.peak;
+    place_row.session                  = agg_q.session;
+    place_row.stp_group                = agg_q.stp_group;
+    place_row.session_seq[PostOnlyBit] = agg_q.post_only;
+  end
+
+  // --------------------------------------------------------------------------
+  // Aggressor of a new order or a modify
+  // --------------------------------------------------------------------------
+
+  aggressor_t new_agg;
+  aggressor_t modify_agg;
+
+  always_comb begin
+    new_agg = '0;
+    new_agg.id = issue_i.msg.order_id;
+    new_agg.side = issue_i.msg.side;
+    new_agg.market = issue_i.msg.ord_type == OrdMarket;
+    new_agg.immediate = issue_i.msg.tif != TifDay;
+    new_agg.post_only = issue_i.msg.post_only;
+    new_agg.stp_group = issue_i.msg.stp_group;
+    new_agg.session = issue_i.msg.session;
+    new_agg.tick = issue_i.msg.tick;
+    new_agg.price = issue_i.msg.price;
+    new_agg.peak = (Cfg.EnIceberg && issue_i.msg.ord_type == OrdIceberg) ? issue_i.msg.aux_qty : '0;
+
+    modify_agg = '0;
+    modify_agg.id = msg_q.order_id;
+    modify_agg.side = named_row.side;
+    modify_agg.post_only = named_row.session_seq[PostOnlyBit];
+    modify_agg.modify = 1'b1;
+    modify_agg.stp_group = named_row.stp_group;
+    modify_agg.session = named_row.session;
+    modify_agg.tick = msg_q.tick;
+    modify_agg.price = msg_q.price;
+    modify_agg.peak = named_row.peak;
+  end
+
+  // --------------------------------------------------------------------------
+  // Sequencing, RAM requests and results
+  // --------------------------------------------------------------------------
+
+  logic        result_load;
+  crl_result_t result_d;
+  logic        boundary;
+  op_e         boundary_op;
+  logic        finish_load;
+  logic        finish_park;
+  logic        issue_take;
+  logic        level_read_next;
+  logic        remainder_rests;
+  crl_reason_e remainder_reason;
+
+  assign issue_ready_o = (state_q == StIdle) && !result_stall_i;
+  assign issue_take = issue_valid_i && issue_ready_o;
+  assign book_idle_o = (state_q == StIdle) && !issue_valid_i;
+
+  assign remainder_rests = !agg_q.market && !agg_q.immediate;
+  assign remainder_reason = !agg_q.market ? RsnIocRemainder :
+                            (band_active_q && best_found_q) ? RsnBandRemainder :
+                            RsnMarketRemainder;
+
+  function automatic state_e first_state(input op_e op);
+    unique case (op)
+      OpFill:      return StFill0;
+      OpCross:     return StCross;
+      OpRemainder: return StRemainder;
+      OpWalk:      return StWalk0;
+      OpMassDone:  return StMassDone;
+      default:     return StIdle;
+    endcase
+  endfunction
+
+  always_comb begin
+    state_d                = state_q;
+    result_load            = 1'b0;
+    result_d               = '0;
+    boundary               = 1'b0;
+    boundary_op            = OpDone;
+    finish_load            = 1'b0;
+    finish_park            = 1'b0;
+    level_read_next        = 1'b0;
+
+    dyn_read_o             = 1'b0;
+    dyn_read_index_o       = msg_q.instrument;
+    dyn_write_o            = 1'b0;
+    dyn_write_index_o      = msg_q.instrument;
+    dyn_write_data_o       = dyn_q;
+    order_req_o            = 1'b0;
+    order_we_o             = 1'b0;
+    order_addr_o           = head_slot_q;
+    order_wdata_o          = head_q;
+    next_req_o             = 1'b0;
+    next_we_o              = 1'b0;
+    next_addr_o            = head_slot_q;
+    next_wdata_o           = '0;
+    prev_req_o             = 1'b0;
+    prev_we_o              = 1'b0;
+    prev_addr_o            = head_slot_q;
+    prev_wdata_o           = '0;
+    session_head_read_o    = 1'b0;
+    session_head_index_o   = msg_q.session;
+    session_next_read_o    = 1'b0;
+    session_next_index_o   = ctx_q.cursor_slot;
+    level_req_o            = 1'b0;
+    level_we_o             = 1'b0;
+    level_row_o            = opp_row;
+    level_tick_o           = cur_tick_q;
+    level_wdata_o          = fill_level;
+    bitmap_read_o          = 1'b0;
+    bitmap_read_row_o      = opp_row;
+    bitmap_write_o         = 1'b0;
+    bitmap_write_row_o     = opp_row;
+    bitmap_write_data_o    = opp_bits_q;
+    ffs_valid_o            = 1'b0;
+    ffs_highest_o          = agg_q.side == SideSell;
+    ffs_bits_o             = opp_bits_q & beyond(agg_q.side, cur_tick_q);
+
+    result_d.instrument    = msg_q.instrument;
+    result_d.state         = dyn_q.state;
+    result_d.order_session = msg_q.session;
+
+    unique case (state_q)
+      StIdle: begin
+        if (issue_take) begin
+          unique case (issue_i.msg.kind)
+            BkNew:               state_d = StFetch0;
+            BkCancel, BkModify:  state_d = StTarget0;
+            BkMassSession:       state_d = StSettle;
+            BkState, BkRefPrice: state_d = StDyn0;
+            default:             state_d = StMassDone;
+          endcase
+        end
+      end
+
+      // ----------------------------------------------------------------------
+      // Named order
+      // ----------------------------------------------------------------------
+
+      StTarget0: begin
+        dyn_read_o   = 1'b1;
+        order_req_o  = target_in_range;
+        order_addr_o = target_slot;
+        state_d      = StTarget1;
+      end
+
+      StTarget1: begin
+        result_d.kind       = ResReject;
+        result_d.order_id   = msg_q.order_id;
+        result_d.flags.last = 1'b1;
+        if (ctx_q.phase == PhMatch) begin
+          state_d = StFetch0;
+        end else if (named_reason != RsnNone) begin
+          result_d.reason = named_reason;
+          result_load     = 1'b1;
+          boundary        = 1'b1;
+        end else if (msg_q.kind == BkCancel) begin
+          state_d = StUnlink0;
+        end else if (dyn_read_data_i.state == StateClosed ||
+                     dyn_read_data_i.state == StateHalted) begin
+          result_d.reason = RsnStateForbids;
+          result_load     = 1'b1;
+          boundary        = 1'b1;
+        end else if (msg_q.tick == named_row.tick && msg_q.quantity <= named_leaves) begin
+          state_d = StUnlink0;
+        end else begin
+          state_d = StFetch0;
+        end
+      end
+
+      // ----------------------------------------------------------------------
+      // Order prologue: instrument state, both bitmap rows, best opposite
+      // ----------------------------------------------------------------------
+
+      StFetch0: begin
+        dyn_read_o        = 1'b1;
+        bitmap_read_o     = 1'b1;
+        bitmap_read_row_o = opp_row;
+        state_d           = StFetch1;
+      end
+
+      StFetch1: begin
+        ffs_valid_o       = 1'b1;
+        ffs_bits_o        = bitmap_read_data_i;
+        bitmap_read_o     = 1'b1;
+        bitmap_read_row_o = own_row;
+        state_d           = StFetch2;
+      end
+
+      StFetch2: begin
+        state_d = StFetch3;
+      end
+
+      StFetch3: begin
+        if (ffs_have) begin
+          result_d.kind       = ResReject;
+          result_d.order_id   = agg_q.id;
+          result_d.flags.last = 1'b1;
+          result_d.pool_op    = agg_q.modify ? PoolNone : PoolFree;
+          if (ctx_q.phase == PhStart && (state_reject || band_reject_q || post_only_reject)) begin
+            result_d.reason = state_reject ? RsnStateForbids :
+                              band_reject_q ? RsnPriceBand : RsnPostOnlyCross;
+            result_load = 1'b1;
+            boundary = 1'b1;
+          end else if (ctx_q.phase == PhStart && agg_q.modify) begin
+            state_d = StUnlink0;
+          end else if (crossing_now) begin
+            level_req_o  = 1'b1;
+            level_row_o  = opp_row;
+            level_tick_o = ffs_have_tick;
+            state_d      = StFetch4;
+          end else begin
+            state_d = StRemainder;
+          end
+        end
+      end
+
+      StFetch4: begin
+        state_d = StFill0;
+      end
+
+      StCross: begin
+        if (crossing_q) begin
+          level_req_o  = 1'b1;
+          level_row_o  = opp_row;
+          level_tick_o = best_tick_q;
+          state_d      = StFetch4;
+        end else begin
+          state_d = StRemainder;
+        end
+      end
+
+      // ----------------------------------------------------------------------
+      // Fill against the head of the best opposite level
+      // ----------------------------------------------------------------------
+
+      StFill0: begin
+        order_req_o  = 1'b1;
+        order_addr_o = head_slot_q;
+        next_req_o   = 1'b1;
+        next_addr_o  = head_slot_q;
+        ffs_valid_o  = 1'b1;
+        state_d      = StFill1;
+      end
+
+      StFill1: begin
+        state_d = StFill2;
+      end
+
+      StFill2: begin
+        order_req_o           = 1'b1;
+        order_we_o            = 1'b1;
+        order_addr_o          = head_slot_q;
+        order_wdata_o         = head_q;
+        order_wdata_o.visible = fill_visible;
+        order_wdata_o.hidden  = fill_hidden;
+        order_wdata_o.in_use  = !fill_resting_done;
+
+        if (fill_refill && level_q.count != 16'd1) begin
+          next_req_o   = 1'b1;
+          next_we_o    = 1'b1;
+          next_addr_o  = level_q.tail;
+          next_wdata_o = head_slot_q;
+          prev_req_o   = 1'b1;
+          prev_we_o    = 1'b1;
+          prev_addr_o  = head_slot_q;
+          prev_wdata_o = level_q.tail;
+        end
+
+        if (!fill_level_empty) begin
+          level_req_o   = 1'b1;
+          level_we_o    = 1'b1;
+          level_tick_o  = cur_tick_q;
+          level_wdata_o = fill_level;
+        end else begin
+          bitmap_write_o      = 1'b1;
+          bitmap_write_data_o = opp_bits_q & ~tick_bit(cur_tick_q);
+          if (fill_remaining != '0 && ffs_valid_i && ffs_found_i && crosses(
+                  agg_q.side, ffs_index_i, limit_q
+              )) begin
+            level_req_o     = 1'b1;
+            level_tick_o    = ffs_index_i;
+            level_read_next = 1'b1;
+          end
+        end
+
+        dyn_write_o                   = 1'b1;
+        dyn_write_data_o.book_changed = 1'b1;
+        dyn_write_data_o.last_price   = head_q.price;
+
+        result_load                   = 1'b1;
+        result_d.kind                 = ResFill;
+        result_d.order_id             = {head_q.generation[GenBits-1:0], IdSlotBits'(head_slot_q)};
+        result_d.order_session        = head_q.session;
+        result_d.contra_id            = agg_q.id;
+        result_d.contra_session       = agg_q.session;
+        result_d.price                = head_q.price;
+        result_d.quantity             = fill_qty_q;
+        result_d.leaves               = fill_visible + fill_hidden;
+        result_d.contra_leaves        = fill_remaining;
+        result_d.display              = fill_visible;
+        result_d.flags.side           = head_q.side;
+        result_d.flags.was_resting    = 1'b1;
+        result_d.flags.refill         = fill_refill;
+        result_d.flags.aggressor_done = fill_remaining == '0;
+        result_d.flags.last           = fill_remaining == '0;
+        result_d.pool_op              = fill_resting_done ? PoolUnlinkFree : PoolNone;
+        result_d.free_contra          = fill_remaining == '0;
+        state_d                       = StFill3;
+      end
+
+      StFill3: begin
+        if (ctx_q.remaining == '0) begin
+          boundary = 1'b1;
+        end else if (!level_empty_q || level_loaded_q) begin
+          boundary    = 1'b1;
+          boundary_op = OpFill;
+        end else begin
+          state_d = StLevelWait;
+        end
+      end
+
+      StLevelWait: begin
+        if (ffs_have) begin
+          if (ffs_have_found && crosses(agg_q.side, ffs_have_tick, limit_q)) begin
+            level_req_o  = 1'b1;
+            level_tick_o = ffs_have_tick;
+            state_d      = StLevelData;
+          end else begin
+            boundary    = 1'b1;
+            boundary_op = OpRemainder;
+          end
+        end
+      end
+
+      StLevelData: begin
+        boundary    = 1'b1;
+        boundary_op = OpFill;
+      end
+
+      // ----------------------------------------------------------------------
+      // Remainder: rest it or cancel it
+      // ----------------------------------------------------------------------
+
+      StRemainder: begin
+        if (remainder_rests) begin
+          state_d = StPlace0;
+        end else begin
+          result_load            = 1'b1;
+          result_d.kind          = ResCancel;
+          result_d.reason        = remainder_reason;
+          result_d.order_id      = agg_q.id;
+          result_d.order_session = agg_q.session;
+          result_d.price         = agg_q.price;
+          result_d.quantity      = ctx_q.remaining;
+          result_d.flags.side    = agg_q.side;
+          result_d.flags.last    = 1'b1;
+          result_d.pool_op       = PoolFree;
+          boundary               = 1'b1;
+        end
+      end
+
+      StPlace0: begin
+        level_req_o  = 1'b1;
+        level_row_o  = own_row;
+        level_tick_o = limit_q;
+        state_d      = StPlace1;
+      end
+
+      StPlace1: begin
+        state_d = StPlace2;
+      end
+
+      StPlace2: begin
+        order_req_o   = 1'b1;
+        order_we_o    = 1'b1;
+        order_addr_o  = agg_slot;
+        order_wdata_o = place_row;
+        if (place_exists) begin
+          next_req_o   = 1'b1;
+          next_we_o    = 1'b1;
+          next_addr_o  = level_q.tail;
+          next_wdata_o = agg_slot;
+          prev_req_o   = 1'b1;
+          prev_we_o    = 1'b1;
+          prev_addr_o  = agg_slot;
+          prev_wdata_o = level_q.tail;
+        end else begin
+          bitmap_write_o      = 1'b1;
+          bitmap_write_row_o  = own_row;
+          bitmap_write_data_o = own_bits_q | tick_bit(limit_q);
+        end
+        level_req_o                   = 1'b1;
+        level_we_o                    = 1'b1;
+        level_row_o                   = own_row;
+        level_tick_o                  = limit_q;
+        level_wdata_o                 = place_level;
+
+        dyn_write_o                   = 1'b1;
+        dyn_write_data_o.book_changed = 1'b1;
+
+        result_load                   = 1'b1;
+        result_d.kind                 = ResPlace;
+        result_d.order_id             = agg_q.id;
+        result_d.order_session        = agg_q.session;
+        result_d.price                = agg_q.price;
+        result_d.leaves               = ctx_q.remaining;
+        result_d.display              = place_visible;
+        result_d.flags.side           = agg_q.side;
+        result_d.flags.last           = 1'b1;
+        result_d.pool_op              = agg_q.modify ? PoolNone : PoolLink;
+        state_d                       = StPlace3;
+      end
+
+      StPlace3: begin
+        boundary = 1'b1;
+      end
+
+      // ----------------------------------------------------------------------
+      // Unlink a named or walked order: cancel, move, reduce
+      // ----------------------------------------------------------------------
+
+      StUnlink0: begin
+        level_req_o       = 1'b1;
+        level_row_o       = target_row;
+        level_tick_o      = target_q.tick;
+        next_req_o        = 1'b1;
+        next_addr_o       = target_slot_of_row;
+        prev_req_o        = 1'b1;
+        prev_addr_o       = target_slot_of_row;
+        bitmap_read_o     = 1'b1;
+        bitmap_read_row_o = target_row;
+        state_d           = StUnlink1;
+      end
+
+      StUnlink1: begin
+        state_d = StUnlink2;
+      end
+
+      StUnlink2: begin
+        order_req_o = 1'b1;
+        order_we_o = 1'b1;
+        order_addr_o = target_slot_of_row;
+        order_wdata_o = target_q;
+        level_row_o = target_row;
+        level_tick_o = target_q.tick;
+        level_wdata_o = unlink_level;
+        bitmap_write_row_o = target_row;
+        bitmap_write_data_o = own_bits_q & ~tick_bit(target_q.tick);
+
+        result_load = 1'b1;
+        result_d.order_id      = (unlink_mode_q == UnlinkMass) ?
+                                 {target_q.generation[GenBits-1:0],
+                                  IdSlotBits'(ctx_q.cursor_slot)} : msg_q.order_id;
+        result_d.instrument = target_q.instrument;
+        result_d.order_session = target_q.session;
+        result_d.price = target_q.price;
+        result_d.flags.side = target_q.side;
+        result_d.flags.was_resting = 1'b1;
+
+        if (unlink_mode_q == UnlinkReduce) begin
+          order_wdata_o.visible = reduce_visible;
+          order_wdata_o.hidden  = reduce_hidden;
+          level_req_o           = 1'b1;
+          level_we_o            = 1'b1;
+          result_d.kind         = ResReduce;
+          result_d.quantity     = target_leaves - msg_q.quantity;
+          result_d.leaves       = msg_q.quantity;
+          result_d.display      = reduce_visible;
+          result_d.flags.last   = 1'b1;
+        end else begin
+          order_req_o = unlink_mode_q != UnlinkMove;
+          order_wdata_o.in_use = 1'b0;
+          if (unlink_empties) begin
+            bitmap_write_o = 1'b1;
+          end else begin
+            level_req_o = 1'b1;
+            level_we_o  = 1'b1;
+            if (!unlink_is_head && !unlink_is_tail) begin
+              next_req_o   = 1'b1;
+              next_we_o    = 1'b1;
+              next_addr_o  = link_prev_q;
+              next_wdata_o = link_next_q;
+              prev_req_o   = 1'b1;
+              prev_we_o    = 1'b1;
+              prev_addr_o  = link_next_q;
+              prev_wdata_o = link_prev_q;
+            end
+          end
+          result_d.quantity = target_leaves;
+          result_d.display  = target_q.visible;
+          if (unlink_mode_q == UnlinkMove) begin
+            result_d.kind = ResUnlink;
+          end else begin
+            result_d.kind       = ResCancel;
+            result_d.reason     = (unlink_mode_q == UnlinkMass) ? RsnMassCancel : RsnRequested;
+            result_d.pool_op    = PoolUnlinkFree;
+            result_d.flags.last = unlink_mode_q == UnlinkCancel;
+          end
+        end
+
+        if (unlink_mode_q != UnlinkMass) begin
+          dyn_write_o                   = 1'b1;
+          dyn_write_data_o.book_changed = 1'b1;
+        end
+        state_d = StUnlink3;
+      end
+
+      StUnlink3: begin
+        boundary = 1'b1;
+        unique case (unlink_mode_q)
+          UnlinkMove: boundary_op = OpCross;
+          UnlinkMass: boundary_op = walk_next_valid_q ? OpWalk : OpMassDone;
+          default:    boundary_op = OpDone;
+        endcase
+      end
+
+      // ----------------------------------------------------------------------
+      // Session mass cancel
+      // ----------------------------------------------------------------------
+
+      StSettle: begin
+        if (settle_q == PoolSettleCycles) begin
+          state_d = StWalkHead;
+        end
+      end
+
+      StWalkHead: begin
+        session_head_read_o = 1'b1;
+        state_d             = StWalkHeadData;
+      end
+
+      StWalkHeadData: begin
+        boundary    = 1'b1;
+        boundary_op = session_head_valid_i ? OpWalk : OpMassDone;
+      end
+
+      StWalk0: begin
+        order_req_o          = 1'b1;
+        order_addr_o         = ctx_q.cursor_slot;
+        session_next_read_o  = 1'b1;
+        session_next_index_o = ctx_q.cursor_slot;
+        state_d              = StWalk1;
+      end
+
+      StWalk1: begin
+        state_d = StUnlink0;
+      end
+
+      StMassDone: begin
+        result_load         = 1'b1;
+        result_d.kind       = (msg_q.kind == BkIndicative) ? ResIndicative : ResMassDone;
+        result_d.quantity   = ctx_q.count;
+        result_d.flags.last = 1'b1;
+        boundary            = 1'b1;
+      end
+
+      // ----------------------------------------------------------------------
+      // Trading state and reference price
+      // ----------------------------------------------------------------------
+
+      StDyn0: begin
+        dyn_read_o = 1'b1;
+        state_d    = StDyn1;
+      end
+
+      StDyn1: begin
+        dyn_write_o         = 1'b1;
+        dyn_write_data_o    = dyn_read_data_i;
+        result_load         = 1'b1;
+        result_d.flags.last = 1'b1;
+        if (msg_q.kind == BkState) begin
+          dyn_write_data_o.state = msg_q.state;
+          result_d.kind          = ResState;
+          result_d.state         = msg_q.state;
+        end else begin
+          dyn_write_data_o.ref_valid = 1'b1;
+          dyn_write_data_o.ref_tick  = msg_q.tick;
+          dyn_write_data_o.ref_price = msg_q.price;
+          result_d.kind              = ResAdminAck;
+          result_d.price             = msg_q.price;
+        end
+        boundary = 1'b1;
+      end
+
+      StNext: begin
+        boundary    = 1'b1;
+        boundary_op = next_op_q;
+      end
+
+      default: state_d = StIdle;
+    endcase
+
+    // Op boundary: finish, park, wait for result room, or start the next op
+    if (boundary) begin
+      if (boundary_op == OpDone) begin
+        finish_load = 1'b1;
+        state_d     = StIdle;
+      end else if (ops_q == 2'd2 && !is_head) begin
+        finish_load = 1'b1;
+        finish_park = 1'b1;
+        state_d     = StIdle;
+      end else if (result_stall_i) begin
+        state_d = StNext;
+      end else begin
+        state_d = first_state(boundary_op);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Control registers
+  // --------------------------------------------------------------------------
+
+  logic [1:0] ops_total;
+
+  assign ops_total = (ops_q == 2'd2) ? 2'd2 : ops_q + 2'(result_load);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q        <= StIdle;
+      ops_q          <= '0;
+      next_op_q      <= OpDone;
+      result_valid_q <= 1'b0;
+      finish_valid_q <= 1'b0;
+      ffs_done_q     <= 1'b0;
+      settle_q       <= '0;
+    end else begin
+      state_q        <= state_d;
+      result_valid_q <= result_load;
+      finish_valid_q <= finish_load;
+
+      if (issue_take) begin
+        ops_q <= '0;
+      end else begin
+        ops_q <= ops_total;
+      end
+
+      if (boundary) begin
+        next_op_q <= boundary_op;
+      end
+
+      if (ffs_valid_o) begin
+        ffs_done_q <= 1'b0;
+      end else if (ffs_valid_i) begin
+        ffs_done_q <= 1'b1;
+      end
+
+      if (state_q == StSettle) begin
+        settle_q <= settle_q + 1'b1;
+      end else begin
+        settle_q <= '0;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Working registers
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i) begin
+    if (result_load) begin
+      result_q.rob_index <= msg_q.rob_index;
+      result_q.result    <= result_d;
+      ctx_q.phase        <= PhMatch;
+    end
+
+    if (finish_load) begin
+      finish_q.rob_index <= msg_q.rob_index;
+      finish_q.park      <= finish_park;
+      finish_q.ctx       <= ctx_q;
+    end
+
+    if (ffs_valid_i) begin
+      ffs_found_q <= ffs_found_i;
+      ffs_tick_q  <= ffs_index_i;
+    end
+
+    unique case (state_q)
+      StIdle: begin
+        if (issue_take) begin
+          msg_q <= issue_i.msg;
+          agg_q <= new_agg;
+          if (issue_i.resume) begin
+            ctx_q <= issue_i.ctx;
+          end else begin
+            ctx_q           <= '0;
+            ctx_q.phase     <= PhStart;
+            ctx_q.remaining <= issue_i.msg.quantity;
+          end
+        end
+      end
+
+      StTarget1: begin
+        target_q <= named_row;
+        dyn_q    <= dyn_read_data_i;
+        if (msg_q.kind == BkModify) begin
+          agg_q <= modify_agg;
+        end
+        if (msg_q.kind == BkCancel) begin
+          unlink_mode_q <= UnlinkCancel;
+        end else if (msg_q.tick == named_row.tick && msg_q.quantity <= named_leaves) begin
+          unlink_mode_q <= UnlinkReduce;
+        end else begin
+          unlink_mode_q <= UnlinkMove;
+        end
+      end
+
+      StFetch1: begin
+        dyn_q         <= dyn_read_data_i;
+        opp_bits_q    <= bitmap_read_data_i;
+        band_active_q <= band_active;
+        band_reject_q <= band_reject;
+        limit_q       <= agg_q.market ? market_limit : agg_q.tick;
+      end
+
+      StFetch2: begin
+        own_bits_q <= bitmap_read_data_i;
+      end
+
+      StFetch3: begin
+        best_found_q <= ffs_have_found;
+        best_tick_q  <= ffs_have_tick;
+        crossing_q   <= crossing_now;
+        cur_tick_q   <= ffs_have_tick;
+      end
+
+      StCross: begin
+        cur_tick_q <= best_tick_q;
+      end
+
+      StFetch4: begin
+        level_q     <= level_rdata_i;
+        head_slot_q <= level_rdata_i.head;
+      end
+
+      StFill1: begin
+        head_q      <= order_rdata_i;
+        next_slot_q <= next_rdata_i;
+        fill_qty_q  <= min_qty(ctx_q.remaining, order_rdata_i.visible);
+      end
+
+      StFill2: begin
+        ctx_q.remaining <= fill_remaining;
+        ctx_q.filled    <= ctx_q.filled + fill_qty_q;
+        level_empty_q   <= fill_level_empty;
+        level_loaded_q  <= level_read_next;
+        if (fill_level_empty) begin
+          opp_bits_q <= opp_bits_q & ~tick_bit(cur_tick_q);
+        end else begin
+          level_q     <= fill_level;
+          head_slot_q <= fill_level.head;
+        end
+        if (level_read_next) begin
+          cur_tick_q <= ffs_index_i;
+        end
+      end
+
+      StFill3: begin
+        if (level_loaded_q) begin
+          level_q     <= level_rdata_i;
+          head_slot_q <= level_rdata_i.head;
+        end
+      end
+
+      StLevelWait: begin
+        cur_tick_q <= ffs_have_tick;
+      end
+
+      StLevelData: begin
+        level_q     <= level_rdata_i;
+        head_slot_q <= level_rdata_i.head;
+      end
+
+      StPlace1: begin
+        level_q <= level_rdata_i;
+      end
+
+      StUnlink1: begin
+        unlink_level_q <= level_rdata_i;
+        link_next_q    <= next_rdata_i;
+        link_prev_q    <= prev_rdata_i;
+        own_bits_q     <= bitmap_read_data_i;
+      end
+
+      StUnlink2: begin
+        if (unlink_mode_q != UnlinkReduce && unlink_empties) begin
+          own_bits_q <= own_bits_q & ~tick_bit(target_q.tick);
+        end
+        if (unlink_mode_q == UnlinkMass) begin
+          ctx_q.count <= ctx_q.count + 1'b1;
+        end
+      end
+
+      StUnlink3: begin
+        if (unlink_mode_q == UnlinkMass) begin
+          ctx_q.cursor_slot <= walk_next_q;
+        end
+      end
+
+      StWalkHeadData: begin
+        ctx_q.cursor_slot <= session_head_i;
+      end
+
+      StWalk1: begin
+        target_q          <= order_rdata_i;
+        walk_next_valid_q <= session_next_valid_i;
+        walk_next_q       <= session_next_i;
+        unlink_mode_q     <= UnlinkMass;
+      end
+
+      default: ;
+    endcase
+  end
+
+  // --------------------------------------------------------------------------
+  // Outputs
+  // --------------------------------------------------------------------------
+
+  assign result_valid_o = result_valid_q;
+  assign result_o       = result_q;
+  assign finish_valid_o = finish_valid_q;
+  assign finish_o       = finish_q;
+
+  always_comb begin
+    events_o      = '0;
+    events_o.fill = result_valid_q && (result_q.result.kind == ResFill);
+  end
+
+  // Auction evaluator is not driven yet
+  assign auction_valid_o      = 1'b0;
+  assign auction_totals_o     = 1'b0;
+  assign auction_ctx_o        = '0;
+  assign auction_ref_tick_o   = '0;
+  assign auction_tick_valid_o = '0;
+  assign auction_tick_o       = '0;
+  assign auction_buy_qty_o    = '0;
+  assign auction_sell_qty_o   = '0;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{auction_valid_i, auction_ctx_i, msg_q};
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_one_result_per_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) result_valid_o |=> !result_valid_o);
+
+  a_issue_only_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_valid_i && issue_ready_o |-> state_q == StIdle);
+
+  a_finish_after_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      finish_valid_o && !finish_o.park |-> $past(
+      result_valid_o, 1
+  ) || result_valid_o || $past(
+      result_valid_o, 2
+  ));
+
+  a_walked_order_in_use :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == StWalk1 |-> order_rdata_i.in_use);
+
+  a_level_not_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == StFill1 |-> level_q.count != '0);
+
+  a_bitmap_single_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(bitmap_read_o && bitmap_write_o));
+`endif
 
 endmodule
