@@ -17,9 +17,8 @@ module crl_ram_1r1w #(
     input  logic [   Width-1:0] wdata_i
 );
 
-  localparam int unsigned MacroThresholdBits = 4096;
-
 `ifdef SYNTHESIS
+  localparam int unsigned MacroThresholdBits = 4096;
   localparam bit UseMacros = (Depth * Width > MacroThresholdBits);
 `else
   localparam bit UseMacros = 1'b0;

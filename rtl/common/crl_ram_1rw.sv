@@ -16,9 +16,8 @@ module crl_ram_1rw #(
     output logic [   Width-1:0] rdata_o
 );
 
-  localparam int unsigned MacroThresholdBits = 4096;
-
 `ifdef SYNTHESIS
+  localparam int unsigned MacroThresholdBits = 4096;
   localparam bit UseMacros = (Depth * Width > MacroThresholdBits);
 `else
   localparam bit UseMacros = 1'b0;

@@ -1,0 +1,59 @@
+# ============================================================================
+# Makefile
+# Top-level targets for lint, test, elab and sign-off
+# ============================================================================
+
+JOBS  ?= $(shell nproc)
+TESTS ?=
+
+.PHONY: lint test elab model formal coverage mutants synth pnr clean
+
+# A check whose script is missing fails instead of passing silently
+require = @test -x $(1) || { echo "make $@: $(1) not found, so this check cannot run" >&2; exit 1; }
+
+# ----------------------------------------------------------------------------
+# CI checks
+# ----------------------------------------------------------------------------
+
+lint:
+	$(call require,scripts/lint)
+	scripts/lint
+
+test:
+	$(call require,scripts/run_tests)
+	python3 scripts/run_tests --jobs $(JOBS) $(if $(TESTS),--tests '$(TESTS)')
+
+elab:
+	$(call require,scripts/elab)
+	scripts/elab
+
+# ----------------------------------------------------------------------------
+# Checks outside CI
+# ----------------------------------------------------------------------------
+
+model:
+	$(call require,model/run)
+	model/run
+
+formal:
+	$(call require,formal/run)
+	formal/run
+
+coverage:
+	$(call require,scripts/coverage)
+	scripts/coverage
+
+mutants:
+	$(call require,scripts/mutants)
+	scripts/mutants
+
+synth:
+	$(call require,syn/run)
+	syn/run synth
+
+pnr:
+	$(call require,syn/run)
+	syn/run pnr
+
+clean:
+	rm -rf build
