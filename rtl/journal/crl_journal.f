@@ -1,1 +1,3 @@
+rtl/journal/crl_journal_rob.sv
+rtl/journal/crl_journal_writer.sv
 rtl/journal/crl_journal.sv

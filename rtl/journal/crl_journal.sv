@@ -4,50 +4,161 @@
 // ============================================================================
 
 module crl_journal #(
-  parameter crl_pkg::crl_cfg_t Cfg       = crl_pkg::CfgDefault,
-  parameter type               axi_req_t = crl_pkg::crl_axi_req_t,
-  parameter type               axi_rsp_t = crl_pkg::crl_axi_rsp_t
+    parameter crl_pkg::crl_cfg_t Cfg       = crl_pkg::CfgDefault,
+    parameter type               axi_req_t = crl_pkg::crl_axi_req_t,
+    parameter type               axi_rsp_t = crl_pkg::crl_axi_rsp_t
 ) (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
-  input  logic [63:0]                   time_i,
-  input  logic                          ready_i,
-  input  crl_pkg::crl_settings_t        settings_i,
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic                   [63:0] time_i,
+    input logic                          ready_i,
+    input crl_pkg::crl_settings_t        settings_i,
 
-  // Entry writes from the front pipeline
-  input  logic                          rob_valid_i,
-  input  crl_pkg::crl_rob_entry_t       rob_entry_i,
+    // Entry writes from the front pipeline
+    input logic                    rob_valid_i,
+    input crl_pkg::crl_rob_entry_t rob_entry_i,
 
-  // Results from the matching core
-  input  logic                          result_valid_i,
-  input  crl_pkg::crl_rob_result_t      result_i,
-  output logic                          result_stall_o,
+    // Results from the matching core
+    input  logic                     result_valid_i,
+    input  crl_pkg::crl_rob_result_t result_i,
+    output logic                     result_stall_o,
 
-  // Reorder buffer state
-  output logic [crl_pkg::RobW-1:0]      rob_head_o,
-  output logic                          retire_msg_o,
+    // Reorder buffer state
+    output logic [crl_pkg::RobW-1:0] rob_head_o,
+    output logic                     retire_msg_o,
 
-  // Retire stream
-  output logic                          retire_valid_o,
-  input  logic                          retire_ready_i,
-  output crl_pkg::crl_retire_t          retire_o,
+    // Retire stream
+    output logic                 retire_valid_o,
+    input  logic                 retire_ready_i,
+    output crl_pkg::crl_retire_t retire_o,
 
-  // Journal ring on AXI4
-  output axi_req_t                      axi_req_o,
-  input  axi_rsp_t                      axi_rsp_i,
-  output logic [31:0]                   write_ptr_o,
-  output logic [31:0]                   commit_ptr_o,
-  output logic [31:0]                   commit_units_o,
-  output logic                          stopped_o,
+    // Journal ring on AXI4
+    output axi_req_t        axi_req_o,
+    input  axi_rsp_t        axi_rsp_i,
+    output logic     [31:0] write_ptr_o,
+    output logic     [31:0] commit_ptr_o,
+    output logic     [31:0] commit_units_o,
+    output logic            stopped_o,
 
-  // Replay
-  output logic                          replay_valid_o,
-  input  logic                          replay_ready_i,
-  output crl_pkg::crl_seq_msg_t         replay_msg_o,
-  output logic                          suppress_o,
-  output logic                          replay_divergence_o,
+    // Replay
+    output logic                  replay_valid_o,
+    /* verilator lint_off UNUSEDSIGNAL */  // no replay message is ever offered
+    input  logic                  replay_ready_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output crl_pkg::crl_seq_msg_t replay_msg_o,
+    output logic                  suppress_o,
+    output logic                  replay_divergence_o,
 
-  output crl_pkg::crl_events_t          events_o
+    output crl_pkg::crl_events_t events_o
 );
+
+  import crl_pkg::*;
+
+  localparam int unsigned ItemDepth = 4;
+  localparam int unsigned ItemCountW = $clog2(ItemDepth + 1);
+
+  // --------------------------------------------------------------------------
+  // Reorder buffer
+  // --------------------------------------------------------------------------
+
+  logic        rob_item_valid;
+  logic        rob_item_ready;
+  crl_retire_t rob_item;
+
+  crl_journal_rob #(
+      .Cfg(Cfg)
+  ) u_rob (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .rob_valid_i   (rob_valid_i),
+      .rob_entry_i   (rob_entry_i),
+      .result_valid_i(result_valid_i),
+      .result_i      (result_i),
+      .result_stall_o(result_stall_o),
+      .rob_head_o    (rob_head_o),
+      .retire_msg_o  (retire_msg_o),
+      .retire_valid_o(retire_valid_o),
+      .retire_ready_i(retire_ready_i),
+      .retire_o      (retire_o),
+      .item_valid_o  (rob_item_valid),
+      .item_ready_i  (rob_item_ready),
+      .item_o        (rob_item)
+  );
+
+  // --------------------------------------------------------------------------
+  // Journal queue
+  // --------------------------------------------------------------------------
+
+  logic                         item_valid;
+  logic                         item_ready;
+  crl_retire_t                  item;
+  /* verilator lint_off UNUSEDSIGNAL */  // the writer paces itself on valid and ready
+  logic        [ItemCountW-1:0] item_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  crl_fifo #(
+      .T    (crl_retire_t),
+      .Depth(ItemDepth)
+  ) u_items (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (rob_item_valid),
+      .in_ready_o (rob_item_ready),
+      .in_data_i  (rob_item),
+      .out_valid_o(item_valid),
+      .out_ready_i(item_ready),
+      .out_data_o (item),
+      .count_o    (item_count)
+  );
+
+  // --------------------------------------------------------------------------
+  // Ring writer
+  // --------------------------------------------------------------------------
+
+  logic journal_retry;
+
+  crl_journal_writer #(
+      .Cfg      (Cfg),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) u_writer (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .time_i        (time_i),
+      .ready_i       (ready_i),
+      .settings_i    (settings_i),
+      .item_valid_i  (item_valid),
+      .item_ready_o  (item_ready),
+      .item_i        (item),
+      .axi_req_o     (axi_req_o),
+      .axi_rsp_i     (axi_rsp_i),
+      .write_ptr_o   (write_ptr_o),
+      .commit_ptr_o  (commit_ptr_o),
+      .commit_units_o(commit_units_o),
+      .stopped_o     (stopped_o),
+      .retry_o       (journal_retry)
+  );
+
+  // --------------------------------------------------------------------------
+  // Replay
+  // --------------------------------------------------------------------------
+
+  // The replay reader is not built yet. Its outputs stay idle, so replay
+  // mode injects nothing and outputs are never suppressed.
+  assign replay_valid_o      = 1'b0;
+  assign replay_msg_o        = '0;
+  assign suppress_o          = 1'b0;
+  assign replay_divergence_o = 1'b0;
+
+  // --------------------------------------------------------------------------
+  // Events
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    events_o               = '0;
+    events_o.retire_msg    = retire_msg_o;
+    events_o.journal_retry = journal_retry;
+  end
 
 endmodule
