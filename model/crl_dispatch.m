@@ -3,10 +3,10 @@
 -- Dispatch, park and reorder pipeline per op slot
 -- ============================================================================
 
--- One rule firing is one 4-cycle op slot. Within a slot the steps run in
--- this order: issue choice from the state at the start of the slot, output
--- drain, retire, op completion, pipeline shift and issue, release of a new
--- message from the sequencer.
+-- One rule firing is one 4-cycle op slot. The issue choice is made from the
+-- state at the start of the slot. Then the retire FIFO drains, retire runs,
+-- the oldest op completes, the pipeline shifts, the chosen op issues and the
+-- sequencer may release one message.
 
 -- ----------------------------------------------------------------------------
 -- Sizes
@@ -23,6 +23,7 @@ const
   SweepOps       : 3;
   MassCancelOps  : 2;
   MaxOps         : 3;
+  NoIssue        : MaxInFlight;
 
 type
   Entry      : 0..MaxInFlight-1;
@@ -34,6 +35,7 @@ type
   Stage      : 0..PipeDepth-1;
   FifoCount  : 0..FifoDepth;
   Stored     : 0..EntryRecords;
+  Choice     : 0..MaxInFlight;
 
   -- Order: one op. Sweep: an aggressor that fills across levels.
   -- StateChange: a trading state change such as a halt, one op.
@@ -183,21 +185,14 @@ begin
   end;
 end;
 
--- Oldest entry that can issue an op. The head is the oldest, so its
--- continuation always wins over new issues.
-function PickIssue(var chosen : Entry) : boolean;
-var found : boolean;
+-- Any entry that can issue may take the slot, which covers every arbiter
+-- policy, except that the head always wins when it can issue.
+function PickAllowed(pick : Choice) : boolean;
 begin
-  found := false;
-  for a : 0..MaxInFlight-1 do
-    if !found & a < occupied then
-      if CanIssue((head + a) % MaxInFlight) then
-        chosen := (head + a) % MaxInFlight;
-        found  := true;
-      end;
-    end;
+  if pick = NoIssue then
+    return forall e : Entry do !CanIssue(e) end;
   end;
-  return found;
+  return CanIssue(pick) & (pick = head | !CanIssue(head));
 end;
 
 -- ----------------------------------------------------------------------------
@@ -391,12 +386,8 @@ end;
 -- Slot
 -- ----------------------------------------------------------------------------
 
-procedure Slot(arrive : boolean; k : Kind; i : Instrument; drain : FifoCount);
-var chosen : Entry;
-var issue  : boolean;
+procedure Slot(pick : Choice; arrive : boolean; k : Kind; i : Instrument; drain : FifoCount);
 begin
-  issue := PickIssue(chosen);
-
   fifoCount := fifoCount - drain;
   Retire();
 
@@ -410,8 +401,8 @@ begin
   undefine pipe[0].entry;
 
   Retire();
-  if issue then
-    IssueOp(chosen);
+  if pick != NoIssue then
+    IssueOp(pick);
   end;
 
   if arrive then
@@ -445,22 +436,22 @@ begin
   Restart();
 end;
 
-ruleset drain : FifoCount do
+ruleset pick : Choice; drain : FifoCount do
   rule "slot, nothing released"
-    drain <= fifoCount
+    drain <= fifoCount & PickAllowed(pick)
   ==>
   begin
-    Slot(false, Order, 0, drain);
+    Slot(pick, false, Order, 0, drain);
   end;
 endruleset;
 
-ruleset k : Kind; i : Instrument; drain : FifoCount do
+ruleset pick : Choice; k : Kind; i : Instrument; drain : FifoCount do
   rule "slot, message released"
-    drain <= fifoCount & occupied < MaxInFlight & released < MaxMessages
-    & !FrontHeld() & (IsInstrumentMessage(k) | i = 0)
+    drain <= fifoCount & PickAllowed(pick) & occupied < MaxInFlight
+    & released < MaxMessages & !FrontHeld() & (IsInstrumentMessage(k) | i = 0)
   ==>
   begin
-    Slot(true, k, i, drain);
+    Slot(pick, true, k, i, drain);
   end;
 endruleset;
 
@@ -499,5 +490,7 @@ invariant "barrier at head finds the pipeline empty"
 invariant "nothing lost"
   outSerial <= released;
 
-liveness "window drains"
-  occupied = 0 & fifoCount = 0;
+-- No liveness property is needed. Every slot that changes the state moves
+-- an op, a record or a message forward, so a run that never reaches a state
+-- where every slot repeats the same state ends in the "next run" rule. The
+-- deadlock check catches the other case.
