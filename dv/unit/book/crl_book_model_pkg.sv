@@ -1,0 +1,548 @@
+// ============================================================================
+// crl_book_model_pkg.sv
+// Transaction-level book model for the book unit testbench
+// ============================================================================
+
+package crl_book_model_pkg;
+
+  import crl_pkg::*;
+
+  typedef struct {
+    int unsigned id;
+    int unsigned inst;
+    bit          side;
+    int unsigned tick;
+    int unsigned price;
+    int unsigned visible;
+    int unsigned hidden;
+    int unsigned peak;
+    int unsigned session;
+    int unsigned group;
+    bit          post_only;
+  } order_s;
+
+  // ==========================================================================
+  // Book model
+  // ==========================================================================
+
+  class crl_book_model;
+
+    int unsigned num_orders;
+    int unsigned num_ticks;
+    int unsigned num_instruments;
+    int unsigned id_slot_bits;
+    int unsigned gen_bits;
+    bit          en_iceberg;
+    bit          en_price_band;
+
+    order_s                 orders     [int unsigned];
+    int unsigned            levels     [int unsigned][$];
+    int unsigned            sessions   [int unsigned][$];
+    crl_trade_state_e       state      [int unsigned];
+    bit                     ref_valid  [int unsigned];
+    int unsigned            ref_tick   [int unsigned];
+    int unsigned            high_water;
+    int unsigned            free_ids   [$];
+
+    function new(int unsigned orders_count, int unsigned ticks, int unsigned instruments,
+                 int unsigned slot_bits, bit iceberg, bit price_band);
+      num_orders      = orders_count;
+      num_ticks       = ticks;
+      num_instruments = instruments;
+      id_slot_bits    = slot_bits;
+      gen_bits        = OrderIdW - slot_bits;
+      en_iceberg      = iceberg;
+      en_price_band   = price_band;
+      high_water      = 0;
+      for (int unsigned inst = 0; inst < instruments; inst++) begin
+        state[inst]     = StateClosed;
+        ref_valid[inst] = 1'b0;
+        ref_tick[inst]  = 0;
+      end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Identifiers and slots
+    // ------------------------------------------------------------------------
+
+    function int unsigned slot_of(int unsigned id);
+      return id & ((1 << id_slot_bits) - 1);
+    endfunction
+
+    function int unsigned gen_of(int unsigned id);
+      return id >> id_slot_bits;
+    endfunction
+
+    function bit alloc(output int unsigned id);
+      if (high_water < num_orders) begin
+        id = high_water;
+        high_water++;
+        return 1'b1;
+      end
+      if (free_ids.size() != 0) begin
+        id = free_ids.pop_front();
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function void release_slot(int unsigned id);
+      int unsigned next_gen;
+      next_gen = (gen_of(id) + 1) % (1 << gen_bits);
+      free_ids.push_back((next_gen << id_slot_bits) | slot_of(id));
+    endfunction
+
+    function int unsigned level_key(int unsigned inst, bit side, int unsigned tick);
+      return (inst * 2 + side) * num_ticks + tick;
+    endfunction
+
+    function bit level_empty(int unsigned key);
+      if (!levels.exists(key)) return 1'b1;
+      return levels[key].size() == 0;
+    endfunction
+
+    // Best level on a side: lowest ask, highest bid
+    function bit best(int unsigned inst, bit side, output int unsigned tick);
+      for (int unsigned step = 0; step < num_ticks; step++) begin
+        int unsigned candidate;
+        candidate = (side == SideSell) ? step : num_ticks - 1 - step;
+        if (!level_empty(level_key(inst, side, candidate))) begin
+          tick = candidate;
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    function bit crosses(bit side, int unsigned tick, int unsigned limit);
+      return (side == SideBuy) ? (tick <= limit) : (tick >= limit);
+    endfunction
+
+    function void remove_from_level(int unsigned slot);
+      int unsigned key;
+      key = level_key(orders[slot].inst, orders[slot].side, orders[slot].tick);
+      foreach (levels[key][index]) begin
+        if (levels[key][index] == slot) begin
+          levels[key].delete(index);
+          return;
+        end
+      end
+      $fatal(1, "model: slot %0d missing from its level", slot);
+    endfunction
+
+    function void remove_from_session(int unsigned slot);
+      int unsigned session;
+      session = orders[slot].session;
+      foreach (sessions[session][index]) begin
+        if (sessions[session][index] == slot) begin
+          sessions[session].delete(index);
+          return;
+        end
+      end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Results
+    // ------------------------------------------------------------------------
+
+    function crl_result_t blank(int unsigned inst);
+      crl_result_t result;
+      result            = '0;
+      result.instrument = InstW'(inst);
+      return result;
+    endfunction
+
+    function crl_result_t reject(crl_book_msg_t msg, crl_reason_e reason, bit free_slot);
+      crl_result_t result;
+      result                = blank(msg.instrument);
+      result.kind           = ResReject;
+      result.reason         = reason;
+      result.order_id       = msg.order_id;
+      result.order_session  = msg.session;
+      result.flags.last     = 1'b1;
+      result.pool_op        = free_slot ? PoolFree : PoolNone;
+      if (free_slot) release_slot(msg.order_id);
+      return result;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Matching of an aggressor, then its remainder
+    // ------------------------------------------------------------------------
+
+    function void match_and_rest(crl_book_msg_t msg, order_s agg, int unsigned quantity,
+                                 bit market, bit immediate, bit modify, int unsigned limit,
+                                 bit band_active, ref crl_result_t results[$]);
+      int unsigned remaining;
+      bit          stopped_at_limit;
+      int unsigned opp_tick;
+      bit          opp_side;
+
+      remaining        = quantity;
+      stopped_at_limit = 1'b0;
+      opp_side         = !agg.side;
+
+      while (remaining != 0 && state[agg.inst] == StateContinuous) begin
+        int unsigned key;
+        int unsigned slot;
+        int unsigned fill;
+        bit          refill;
+        bit          done;
+        crl_result_t result;
+
+        if (!best(agg.inst, opp_side, opp_tick)) break;
+        if (!crosses(agg.side, opp_tick, limit)) begin
+          stopped_at_limit = 1'b1;
+          break;
+        end
+        key  = level_key(agg.inst, opp_side, opp_tick);
+        slot = levels[key][0];
+        fill = (remaining < orders[slot].visible) ? remaining : orders[slot].visible;
+        orders[slot].visible -= fill;
+        remaining -= fill;
+        refill = en_iceberg && orders[slot].visible == 0 && orders[slot].hidden != 0;
+        done   = orders[slot].visible == 0 && !refill;
+        if (refill) begin
+          int unsigned amount;
+          amount = (orders[slot].peak < orders[slot].hidden) ? orders[slot].peak :
+                   orders[slot].hidden;
+          orders[slot].visible = amount;
+          orders[slot].hidden -= amount;
+          void'(levels[key].pop_front());
+          levels[key].push_back(slot);
+        end
+
+        result                      = blank(agg.inst);
+        result.kind                 = ResFill;
+        result.order_id             = orders[slot].id;
+        result.order_session        = orders[slot].session;
+        result.contra_id            = agg.id;
+        result.contra_session       = agg.session;
+        result.price                = orders[slot].price;
+        result.quantity             = fill;
+        result.leaves               = orders[slot].visible + orders[slot].hidden;
+        result.contra_leaves        = remaining;
+        result.display              = orders[slot].visible;
+        result.flags.side           = opp_side;
+        result.flags.was_resting    = 1'b1;
+        result.flags.refill         = refill;
+        result.flags.aggressor_done = remaining == 0;
+        result.flags.last           = remaining == 0;
+        result.pool_op              = done ? PoolUnlinkFree : PoolNone;
+        result.free_contra          = remaining == 0;
+        results.push_back(result);
+
+        if (done) begin
+          void'(levels[key].pop_front());
+          remove_from_session(slot);
+          release_slot(orders[slot].id);
+          orders.delete(slot);
+        end
+        if (remaining == 0) begin
+          if (modify) begin
+            remove_from_session(slot_of(agg.id));
+            orders.delete(slot_of(agg.id));
+          end
+          release_slot(agg.id);
+        end
+      end
+
+      if (remaining == 0) return;
+
+      if (market || immediate) begin
+        crl_result_t result;
+        result               = blank(agg.inst);
+        result.kind          = ResCancel;
+        result.reason        = !market ? RsnIocRemainder :
+                               (band_active && stopped_at_limit) ? RsnBandRemainder :
+                               RsnMarketRemainder;
+        result.order_id      = agg.id;
+        result.order_session = agg.session;
+        result.price         = agg.price;
+        result.quantity      = remaining;
+        result.flags.side    = agg.side;
+        result.flags.last    = 1'b1;
+        result.pool_op       = PoolFree;
+        results.push_back(result);
+        release_slot(agg.id);
+      end else begin
+        crl_result_t result;
+        int unsigned slot;
+        slot        = slot_of(agg.id);
+        agg.tick    = limit;
+        agg.visible = (agg.peak != 0 && agg.peak < remaining) ? agg.peak : remaining;
+        agg.hidden  = remaining - agg.visible;
+        orders[slot] = agg;
+        levels[level_key(agg.inst, agg.side, limit)].push_back(slot);
+        if (!modify) sessions[agg.session].push_back(slot);
+
+        result               = blank(agg.inst);
+        result.kind          = ResPlace;
+        result.order_id      = agg.id;
+        result.order_session = agg.session;
+        result.price         = agg.price;
+        result.leaves        = remaining;
+        result.display       = agg.visible;
+        result.flags.side    = agg.side;
+        result.flags.last    = 1'b1;
+        result.pool_op       = modify ? PoolNone : PoolLink;
+        results.push_back(result);
+      end
+    endfunction
+
+    // Band limits of an instrument; returns whether a band applies
+    function bit band(crl_book_msg_t msg, output int low, output int high);
+      low  = int'(ref_tick[msg.instrument]) - int'(msg.band_ticks);
+      high = int'(ref_tick[msg.instrument]) + int'(msg.band_ticks);
+      return en_price_band && msg.band_ticks != 0 && ref_valid[msg.instrument];
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // One sequenced message
+    // ------------------------------------------------------------------------
+
+    function void process(crl_book_msg_t msg, ref crl_result_t results[$]);
+      results.delete();
+      unique case (msg.kind)
+        BkNew:         process_new(msg, results);
+        BkCancel,
+        BkModify:      process_named(msg, results);
+        BkMassSession: process_mass(msg, results);
+        BkState: begin
+          crl_result_t result;
+          state[msg.instrument] = msg.state;
+          result                = blank(msg.instrument);
+          result.kind           = ResState;
+          result.state          = msg.state;
+          result.flags.last     = 1'b1;
+          results.push_back(result);
+        end
+        BkRefPrice: begin
+          crl_result_t result;
+          ref_valid[msg.instrument] = 1'b1;
+          ref_tick[msg.instrument]  = msg.tick;
+          result                    = blank(msg.instrument);
+          result.kind               = ResAdminAck;
+          result.price              = msg.price;
+          result.flags.last         = 1'b1;
+          results.push_back(result);
+        end
+        default: $fatal(1, "model: message kind %0d not modelled", msg.kind);
+      endcase
+    endfunction
+
+    function void process_new(crl_book_msg_t msg, ref crl_result_t results[$]);
+      crl_trade_state_e st;
+      bit               market;
+      bit               immediate;
+      bit               band_active;
+      int               low;
+      int               high;
+      int unsigned      limit;
+      int unsigned      best_tick;
+      bit               crossing;
+      order_s           agg;
+
+      st          = state[msg.instrument];
+      market      = msg.ord_type == OrdMarket;
+      immediate   = msg.tif != TifDay;
+      band_active = band(msg, low, high);
+
+      if (st == StateClosed || st == StateHalted ||
+          ((st == StatePreOpen || st == StateCall) && (market || immediate))) begin
+        results.push_back(reject(msg, RsnStateForbids, 1'b1));
+        return;
+      end
+      if (band_active && !market && (int'(msg.tick) < low || int'(msg.tick) > high)) begin
+        results.push_back(reject(msg, RsnPriceBand, 1'b1));
+        return;
+      end
+
+      if (market) begin
+        if (msg.side == SideBuy) begin
+          limit = (band_active && high < int'(num_ticks - 1)) ? high : num_ticks - 1;
+        end else begin
+          limit = (band_active && low > 0) ? low : 0;
+        end
+      end else begin
+        limit = msg.tick;
+      end
+
+      crossing = st == StateContinuous && best(msg.instrument, !msg.side, best_tick) &&
+                 crosses(msg.side, best_tick, limit);
+      if (msg.post_only && crossing) begin
+        results.push_back(reject(msg, RsnPostOnlyCross, 1'b1));
+        return;
+      end
+
+      agg.id        = msg.order_id;
+      agg.inst      = msg.instrument;
+      agg.side      = msg.side;
+      agg.tick      = limit;
+      agg.price     = msg.price;
+      agg.peak      = (en_iceberg && msg.ord_type == OrdIceberg) ? msg.aux_qty : 0;
+      agg.session   = msg.session;
+      agg.group     = msg.stp_group;
+      agg.post_only = msg.post_only;
+      match_and_rest(msg, agg, msg.quantity, market, immediate, 1'b0, limit, band_active,
+                     results);
+    endfunction
+
+    function void process_named(crl_book_msg_t msg, ref crl_result_t results[$]);
+      int unsigned slot;
+      crl_reason_e reason;
+      crl_result_t result;
+      order_s      target;
+      int unsigned leaves;
+
+      slot   = slot_of(msg.order_id);
+      reason = RsnNone;
+      if (slot >= num_orders || !orders.exists(slot)) reason = RsnUnknownOrder;
+      else if (gen_of(orders[slot].id) != gen_of(msg.order_id)) reason = RsnStaleOrder;
+      else if (orders[slot].inst != msg.instrument) reason = RsnWrongInstrument;
+      else if (orders[slot].session != msg.session) reason = RsnForeignOrder;
+      if (reason != RsnNone) begin
+        results.push_back(reject(msg, reason, 1'b0));
+        return;
+      end
+
+      target = orders[slot];
+      leaves = target.visible + target.hidden;
+
+      result                   = blank(msg.instrument);
+      result.order_id          = msg.order_id;
+      result.order_session     = target.session;
+      result.price             = target.price;
+      result.flags.side        = target.side;
+      result.flags.was_resting = 1'b1;
+
+      if (msg.kind == BkCancel) begin
+        result.kind       = ResCancel;
+        result.reason     = RsnRequested;
+        result.quantity   = leaves;
+        result.display    = target.visible;
+        result.flags.last = 1'b1;
+        result.pool_op    = PoolUnlinkFree;
+        results.push_back(result);
+        remove_from_level(slot);
+        remove_from_session(slot);
+        release_slot(target.id);
+        orders.delete(slot);
+        return;
+      end
+
+      // Modify
+      if (state[msg.instrument] == StateClosed || state[msg.instrument] == StateHalted) begin
+        results.push_back(reject(msg, RsnStateForbids, 1'b0));
+        return;
+      end
+
+      if (msg.tick == target.tick && msg.quantity <= leaves) begin
+        int unsigned new_visible;
+        new_visible           = (target.visible < msg.quantity) ? target.visible : msg.quantity;
+        orders[slot].visible  = new_visible;
+        orders[slot].hidden   = msg.quantity - new_visible;
+        result.kind           = ResReduce;
+        result.quantity       = leaves - msg.quantity;
+        result.leaves         = msg.quantity;
+        result.display        = new_visible;
+        result.flags.last     = 1'b1;
+        results.push_back(result);
+        return;
+      end
+
+      begin
+        bit          band_active;
+        int          low;
+        int          high;
+        int unsigned best_tick;
+        bit          crossing;
+        band_active = band(msg, low, high);
+        if (band_active && (int'(msg.tick) < low || int'(msg.tick) > high)) begin
+          results.push_back(reject(msg, RsnPriceBand, 1'b0));
+          return;
+        end
+        crossing = state[msg.instrument] == StateContinuous &&
+                   best(msg.instrument, !target.side, best_tick) &&
+                   crosses(target.side, best_tick, msg.tick);
+        if (target.post_only && crossing) begin
+          results.push_back(reject(msg, RsnPostOnlyCross, 1'b0));
+          return;
+        end
+
+        result.kind     = ResUnlink;
+        result.quantity = leaves;
+        result.display  = target.visible;
+        results.push_back(result);
+        remove_from_level(slot);
+
+        target.price = msg.price;
+        match_and_rest(msg, target, msg.quantity, 1'b0, 1'b0, 1'b1, msg.tick, band_active,
+                       results);
+      end
+    endfunction
+
+    function void process_mass(crl_book_msg_t msg, ref crl_result_t results[$]);
+      int unsigned count;
+      crl_result_t result;
+      count = 0;
+      if (sessions.exists(msg.session)) begin
+        while (sessions[msg.session].size() != 0) begin
+          int unsigned slot;
+          order_s      target;
+          slot   = sessions[msg.session].pop_front();
+          target = orders[slot];
+          result                   = blank(target.inst);
+          result.kind              = ResCancel;
+          result.reason            = RsnMassCancel;
+          result.order_id          = target.id;
+          result.order_session     = target.session;
+          result.price             = target.price;
+          result.quantity          = target.visible + target.hidden;
+          result.display           = target.visible;
+          result.flags.side        = target.side;
+          result.flags.was_resting = 1'b1;
+          result.pool_op           = PoolUnlinkFree;
+          results.push_back(result);
+          remove_from_level(slot);
+          release_slot(target.id);
+          orders.delete(slot);
+          count++;
+        end
+      end
+      result               = blank(msg.instrument);
+      result.kind          = ResMassDone;
+      result.order_session = msg.session;
+      result.quantity      = count;
+      result.flags.last    = 1'b1;
+      results.push_back(result);
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Queries for stimulus
+    // ------------------------------------------------------------------------
+
+    function bit pick_live(int unsigned inst, int unsigned pick, output order_s order);
+      int unsigned seen;
+      seen = 0;
+      foreach (orders[slot]) begin
+        if (orders[slot].inst == inst) begin
+          if (seen == pick) begin
+            order = orders[slot];
+            return 1'b1;
+          end
+          seen++;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    function int unsigned live_count(int unsigned inst);
+      int unsigned count;
+      count = 0;
+      foreach (orders[slot]) if (orders[slot].inst == inst) count++;
+      return count;
+    endfunction
+
+  endclass
+
+endpackage

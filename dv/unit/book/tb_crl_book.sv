@@ -1,0 +1,742 @@
+// ============================================================================
+// tb_crl_book.sv
+// Book pipeline testbench against the transaction-level model
+// ============================================================================
+
+module tb_crl_book #(
+  parameter crl_pkg::crl_cfg_t Cfg = crl_pkg::CfgSmall
+);
+
+  import crl_pkg::*;
+  import crl_book_model_pkg::*;
+
+  localparam int unsigned IdSlotBits     = id_slot_w(Cfg);
+  localparam int unsigned WindowSize     = 4;
+  localparam int unsigned SettleCycles   = 12;
+  localparam int unsigned WatchdogIdle   = 20_000;
+  localparam int unsigned PriceBase      = 1000;
+  localparam int unsigned PriceStep      = 5;
+  localparam int unsigned MaxResultsPark = 2;
+
+  logic        clk = 1'b0;
+  logic        rst_n = 1'b0;
+  int unsigned seed = 1;
+  int unsigned messages = 2000;
+  string       test_name = "random";
+  longint      cycle = 0;
+  longint      last_progress = 0;
+  int unsigned errors = 0;
+  int unsigned checked_results = 0;
+  int unsigned stall_percent = 10;
+  int unsigned retire_delay_percent = 30;
+
+  always #1 clk = ~clk;
+
+  // Advance to the next falling edge. Waiting on the rising edge first keeps
+  // two back-to-back calls in one process from resuming in the same step.
+  task automatic step();
+    @(posedge clk);
+    @(negedge clk);
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle - last_progress > WatchdogIdle) begin
+      $fatal(1, "tb_crl_book: watchdog expired at cycle %0d", cycle);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Units under test
+  // --------------------------------------------------------------------------
+
+  logic                  issue_valid;
+  logic                  issue_ready;
+  crl_issue_t            issue;
+  logic                  finish_valid;
+  crl_finish_t           finish;
+  logic                  book_idle;
+  logic [RobW-1:0]       rob_head;
+  logic                  result_valid;
+  crl_rob_result_t       result;
+  logic                  result_stall;
+
+  logic                  dyn_read;
+  logic [InstW-1:0]      dyn_read_index;
+  crl_inst_dyn_t         dyn_read_data;
+  logic                  dyn_write;
+  logic [InstW-1:0]      dyn_write_index;
+  crl_inst_dyn_t         dyn_write_data;
+
+  logic                  order_req;
+  logic                  order_we;
+  logic [SlotW-1:0]      order_addr;
+  crl_order_t            order_wdata;
+  crl_order_t            order_rdata;
+  logic                  next_req;
+  logic                  next_we;
+  logic [SlotW-1:0]      next_addr;
+  logic [SlotW-1:0]      next_wdata;
+  logic [SlotW-1:0]      next_rdata;
+  logic                  prev_req;
+  logic                  prev_we;
+  logic [SlotW-1:0]      prev_addr;
+  logic [SlotW-1:0]      prev_wdata;
+  logic [SlotW-1:0]      prev_rdata;
+  logic                  session_head_read;
+  logic [SessionW-1:0]   session_head_index;
+  logic                  session_head_valid;
+  logic [SlotW-1:0]      session_head;
+  logic                  session_next_read;
+  logic [SlotW-1:0]      session_next_index;
+  logic                  session_next_valid;
+  logic [SlotW-1:0]      session_next;
+
+  logic                  level_req;
+  logic                  level_we;
+  logic [InstW:0]        level_row;
+  logic [TickW-1:0]      level_tick;
+  crl_level_t            level_wdata;
+  crl_level_t            level_rdata;
+  logic                  bitmap_read;
+  logic [InstW:0]        bitmap_read_row;
+  logic [Cfg.NumTicks-1:0] bitmap_read_data;
+  logic                  bitmap_write;
+  logic [InstW:0]        bitmap_write_row;
+  logic [Cfg.NumTicks-1:0] bitmap_write_data;
+  logic                  ffs_request;
+  logic                  ffs_highest;
+  logic [Cfg.NumTicks-1:0] ffs_bits;
+  logic                  ffs_valid;
+  logic                  ffs_found;
+  logic [TickW-1:0]      ffs_index;
+
+  logic                  auction_request;
+  logic                  auction_totals;
+  crl_auction_ctx_t      auction_ctx_out;
+  logic [TickW-1:0]      auction_ref_tick;
+  logic [1:0]            auction_tick_valid;
+  logic [1:0][TickW-1:0] auction_tick;
+  logic [1:0][47:0]      auction_buy_qty;
+  logic [1:0][47:0]      auction_sell_qty;
+  logic                  auction_valid;
+  crl_auction_ctx_t      auction_ctx_in;
+  crl_events_t           match_events;
+
+  logic                  pool_init_done;
+  logic                  ladder_init_done;
+  logic                  alloc_valid;
+  logic [OrderIdW-1:0]   alloc_id;
+  logic                  alloc_pop;
+  logic                  retire_valid;
+  logic                  retire_ready;
+  crl_retire_t           retire;
+
+  crl_match #(
+    .Cfg(Cfg)
+  ) u_match (
+    .clk_i               (clk),
+    .rst_ni              (rst_n),
+    .issue_valid_i       (issue_valid),
+    .issue_ready_o       (issue_ready),
+    .issue_i             (issue),
+    .finish_valid_o      (finish_valid),
+    .finish_o            (finish),
+    .book_idle_o         (book_idle),
+    .rob_head_i          (rob_head),
+    .result_valid_o      (result_valid),
+    .result_o            (result),
+    .result_stall_i      (result_stall),
+    .dyn_read_o          (dyn_read),
+    .dyn_read_index_o    (dyn_read_index),
+    .dyn_read_data_i     (dyn_read_data),
+    .dyn_write_o         (dyn_write),
+    .dyn_write_index_o   (dyn_write_index),
+    .dyn_write_data_o    (dyn_write_data),
+    .order_req_o         (order_req),
+    .order_we_o          (order_we),
+    .order_addr_o        (order_addr),
+    .order_wdata_o       (order_wdata),
+    .order_rdata_i       (order_rdata),
+    .next_req_o          (next_req),
+    .next_we_o           (next_we),
+    .next_addr_o         (next_addr),
+    .next_wdata_o        (next_wdata),
+    .next_rdata_i        (next_rdata),
+    .prev_req_o          (prev_req),
+    .prev_we_o           (prev_we),
+    .prev_addr_o         (prev_addr),
+    .prev_wdata_o        (prev_wdata),
+    .prev_rdata_i        (prev_rdata),
+    .session_head_read_o (session_head_read),
+    .session_head_index_o(session_head_index),
+    .session_head_valid_i(session_head_valid),
+    .session_head_i      (session_head),
+    .session_next_read_o (session_next_read),
+    .session_next_index_o(session_next_index),
+    .session_next_valid_i(session_next_valid),
+    .session_next_i      (session_next),
+    .level_req_o         (level_req),
+    .level_we_o          (level_we),
+    .level_row_o         (level_row),
+    .level_tick_o        (level_tick),
+    .level_wdata_o       (level_wdata),
+    .level_rdata_i       (level_rdata),
+    .bitmap_read_o       (bitmap_read),
+    .bitmap_read_row_o   (bitmap_read_row),
+    .bitmap_read_data_i  (bitmap_read_data),
+    .bitmap_write_o      (bitmap_write),
+    .bitmap_write_row_o  (bitmap_write_row),
+    .bitmap_write_data_o (bitmap_write_data),
+    .ffs_valid_o         (ffs_request),
+    .ffs_highest_o       (ffs_highest),
+    .ffs_bits_o          (ffs_bits),
+    .ffs_valid_i         (ffs_valid),
+    .ffs_found_i         (ffs_found),
+    .ffs_index_i         (ffs_index),
+    .auction_valid_o     (auction_request),
+    .auction_totals_o    (auction_totals),
+    .auction_ctx_o       (auction_ctx_out),
+    .auction_ref_tick_o  (auction_ref_tick),
+    .auction_tick_valid_o(auction_tick_valid),
+    .auction_tick_o      (auction_tick),
+    .auction_buy_qty_o   (auction_buy_qty),
+    .auction_sell_qty_o  (auction_sell_qty),
+    .auction_valid_i     (auction_valid),
+    .auction_ctx_i       (auction_ctx_in),
+    .events_o            (match_events)
+  );
+
+  crl_order_pool #(
+    .Cfg(Cfg)
+  ) u_order_pool (
+    .clk_i               (clk),
+    .rst_ni              (rst_n),
+    .init_done_o         (pool_init_done),
+    .alloc_valid_o       (alloc_valid),
+    .alloc_id_o          (alloc_id),
+    .alloc_pop_i         (alloc_pop),
+    .order_req_i         (order_req),
+    .order_we_i          (order_we),
+    .order_addr_i        (order_addr),
+    .order_wdata_i       (order_wdata),
+    .order_rdata_o       (order_rdata),
+    .next_req_i          (next_req),
+    .next_we_i           (next_we),
+    .next_addr_i         (next_addr),
+    .next_wdata_i        (next_wdata),
+    .next_rdata_o        (next_rdata),
+    .prev_req_i          (prev_req),
+    .prev_we_i           (prev_we),
+    .prev_addr_i         (prev_addr),
+    .prev_wdata_i        (prev_wdata),
+    .prev_rdata_o        (prev_rdata),
+    .session_head_read_i (session_head_read),
+    .session_head_index_i(session_head_index),
+    .session_head_valid_o(session_head_valid),
+    .session_head_o      (session_head),
+    .session_next_read_i (session_next_read),
+    .session_next_index_i(session_next_index),
+    .session_next_valid_o(session_next_valid),
+    .session_next_o      (session_next),
+    .retire_valid_i      (retire_valid),
+    .retire_ready_o      (retire_ready),
+    .retire_i            (retire)
+  );
+
+  crl_ladder #(
+    .Cfg(Cfg)
+  ) u_ladder (
+    .clk_i              (clk),
+    .rst_ni             (rst_n),
+    .init_done_o        (ladder_init_done),
+    .level_req_i        (level_req),
+    .level_we_i         (level_we),
+    .level_row_i        (level_row),
+    .level_tick_i       (level_tick),
+    .level_wdata_i      (level_wdata),
+    .level_rdata_o      (level_rdata),
+    .bitmap_read_i      (bitmap_read),
+    .bitmap_read_row_i  (bitmap_read_row),
+    .bitmap_read_data_o (bitmap_read_data),
+    .bitmap_write_i     (bitmap_write),
+    .bitmap_write_row_i (bitmap_write_row),
+    .bitmap_write_data_i(bitmap_write_data),
+    .ffs_valid_i        (ffs_request),
+    .ffs_highest_i      (ffs_highest),
+    .ffs_bits_i         (ffs_bits),
+    .ffs_valid_o        (ffs_valid),
+    .ffs_found_o        (ffs_found),
+    .ffs_index_o        (ffs_index)
+  );
+
+  crl_auction #(
+    .Cfg(Cfg)
+  ) u_auction (
+    .clk_i       (clk),
+    .rst_ni      (rst_n),
+    .step_valid_i(auction_request),
+    .totals_i    (auction_totals),
+    .ctx_i       (auction_ctx_out),
+    .ref_tick_i  (auction_ref_tick),
+    .tick_valid_i(auction_tick_valid),
+    .tick_i      (auction_tick),
+    .buy_qty_i   (auction_buy_qty),
+    .sell_qty_i  (auction_sell_qty),
+    .step_valid_o(auction_valid),
+    .ctx_o       (auction_ctx_in)
+  );
+
+  // --------------------------------------------------------------------------
+  // Instrument dynamic table (one-cycle read, old data on a same-cycle write)
+  // --------------------------------------------------------------------------
+
+  crl_inst_dyn_t dyn_table[Cfg.NumInstruments];
+
+  always @(posedge clk) begin
+    if (dyn_read) dyn_read_data <= dyn_table[dyn_read_index];
+    if (dyn_write) dyn_table[dyn_write_index] <= dyn_write_data;
+  end
+
+  // --------------------------------------------------------------------------
+  // Reorder window, dispatcher and retire model
+  // --------------------------------------------------------------------------
+
+  typedef struct {
+    crl_book_msg_t msg;
+    bit            front_done;
+    bit            issued;
+    bit            finished;
+    bit            parked;
+    crl_ctx_t      ctx;
+    crl_result_t   got[$];
+    crl_result_t   expected[$];
+  } entry_t;
+
+  entry_t              window[$];
+  crl_book_model       model;
+  logic [RobW-1:0]     next_rob = '0;
+  longint unsigned     next_gseq = 1;
+  int unsigned         released = 0;
+  int unsigned         retired = 0;
+  longint              result_cycles[$];
+  int unsigned         fills_seen = 0;
+
+  function automatic int find_entry(logic [RobW-1:0] rob);
+    foreach (window[index]) begin
+      if (window[index].msg.rob_index == rob) return index;
+    end
+    return -1;
+  endfunction
+
+  assign rob_head = (window.size() != 0) ? window[0].msg.rob_index : next_rob;
+
+  always @(posedge clk) if ($test$plusargs("trace") && alloc_pop) $display("[%0d] pop %0h hw %0d", cycle, alloc_id, u_order_pool.u_free.high_water_q);
+
+  // Results and finishes
+  always @(posedge clk) begin
+    if (rst_n && result_valid) begin
+      int index;
+      index = find_entry(result.rob_index);
+      if (index < 0) begin
+        $error("result for rob %0d with no entry", result.rob_index);
+        errors++;
+      end else begin
+        window[index].got.push_back(result.result);
+        if (index != 0 && window[index].got.size() > MaxResultsPark) begin
+          $error("rob %0d holds %0d results while not the head", result.rob_index,
+                 window[index].got.size());
+          errors++;
+        end
+      end
+      result_cycles.push_back(cycle);
+      if (result.result.kind == ResFill) fills_seen++;
+      last_progress = cycle;
+    end
+    if (rst_n && finish_valid) begin
+      int index;
+      index = find_entry(finish.rob_index);
+      if (index < 0) begin
+        $error("finish for rob %0d with no entry", finish.rob_index);
+        errors++;
+      end else if (finish.park) begin
+        window[index].parked = 1'b1;
+        window[index].issued = 1'b0;
+        window[index].ctx    = finish.ctx;
+      end else begin
+        window[index].finished = 1'b1;
+      end
+    end
+  end
+
+  // Issue: a parked head first, then the oldest eligible message
+  function automatic int pick_issue();
+    if (window.size() == 0) return -1;
+    if (window[0].parked) return 0;
+    foreach (window[index]) begin
+      bit blocked;
+      if (window[index].issued || window[index].finished || window[index].front_done ||
+          window[index].parked) begin
+        if (window[index].msg.barrier && !window[index].finished &&
+            !window[index].front_done) return -1;
+        continue;
+      end
+      if (window[index].msg.barrier) begin
+        return (index == 0 && book_idle) ? 0 : -1;
+      end
+      blocked = 1'b0;
+      for (int older = 0; older < index; older++) begin
+        if (!window[older].finished && !window[older].front_done &&
+            window[older].msg.instrument == window[index].msg.instrument) blocked = 1'b1;
+      end
+      if (!blocked) return index;
+    end
+    return -1;
+  endfunction
+
+  initial begin
+    issue_valid  = 1'b0;
+    issue        = '0;
+    result_stall = 1'b0;
+    retire_valid = 1'b0;
+    retire       = '0;
+    alloc_pop    = 1'b0;
+  end
+
+  // Issue driver
+  always @(negedge clk) begin
+    if (rst_n && pool_init_done && ladder_init_done) begin
+      result_stall <= ($urandom_range(99) < stall_percent);
+      if (!issue_valid) begin
+        int index;
+        index = pick_issue();
+        if (index >= 0) begin
+          issue.msg    <= window[index].msg;
+          issue.resume <= window[index].parked;
+          issue.ctx    <= window[index].ctx;
+          issue_valid  <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && issue_valid && issue_ready) begin
+      int index;
+      index = find_entry(issue.msg.rob_index);
+      window[index].issued = 1'b1;
+      window[index].parked = 1'b0;
+      issue_valid <= 1'b0;
+    end
+  end
+
+  // Retire: one beat per result of the head, in order, checked against the model
+  task automatic retire_head();
+    entry_t head;
+    head = window[0];
+    foreach (head.got[index]) begin
+      while ($urandom_range(99) < retire_delay_percent) step();
+      retire_valid        = 1'b1;
+      retire.result       = head.got[index];
+      retire.first        = index == 0;
+      retire.last         = index == head.got.size() - 1;
+      retire.gseq         = head.msg.gseq;
+      @(posedge clk);
+      while (!retire_ready) @(posedge clk);
+      @(negedge clk);
+      retire_valid = 1'b0;
+    end
+    compare(head);
+    void'(window.pop_front());
+    retired++;
+    last_progress = cycle;
+  endtask
+
+  function automatic crl_result_t masked(crl_result_t value);
+    crl_result_t out;
+    out = value;
+    if (out.kind != ResState) out.state = StateClosed;
+    out.flags.reserved = '0;
+    return out;
+  endfunction
+
+  function automatic void compare(entry_t entry);
+    int unsigned count;
+    count = (entry.got.size() > entry.expected.size()) ? entry.got.size() :
+            entry.expected.size();
+    for (int unsigned index = 0; index < count; index++) begin
+      crl_result_t got;
+      crl_result_t want;
+      got  = (index < entry.got.size()) ? masked(entry.got[index]) : '0;
+      want = (index < entry.expected.size()) ? masked(entry.expected[index]) : '0;
+      if (got !== want) begin
+        $error("gseq %0d kind %0d result %0d differs\n  got  %p\n  want %p", entry.msg.gseq,
+               entry.msg.kind, index, got, want);
+        errors++;
+      end
+      checked_results++;
+    end
+  endfunction
+
+  always begin
+    step();
+    if (rst_n && window.size() != 0 && (window[0].finished || window[0].front_done)) begin
+      retire_head();
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Front pipeline model: release in sequence order with slot allocation
+  // --------------------------------------------------------------------------
+
+  task automatic release_message(crl_book_msg_t msg);
+    entry_t entry;
+    int unsigned expected_id;
+    bit          model_has;
+
+    while (window.size() >= WindowSize) step();
+
+    msg.rob_index = next_rob;
+    msg.gseq      = next_gseq;
+    msg.timestamp = next_gseq * 10;
+    next_rob      = RobW'((next_rob + 1) % Cfg.MaxInFlight);
+    next_gseq++;
+    entry.front_done = 1'b0;
+    entry.issued     = 1'b0;
+    entry.finished   = 1'b0;
+    entry.parked     = 1'b0;
+    entry.ctx        = '0;
+
+    if (msg.kind == BkNew) begin
+      // Wait for a slot; with none, drain every older message and let the
+      // pool settle before deciding that the pool is empty.
+      if (!alloc_valid) begin
+        while (window.size() != 0) step();
+        repeat (SettleCycles) step();
+      end
+      model_has = model.alloc(expected_id);
+      if (alloc_valid) begin
+        if (!model_has) begin
+          $error("pool offers ID %0h where the model has none", alloc_id);
+          errors++;
+        end else if (alloc_id != expected_id) begin
+          $error("pool offers ID %0h, model expects %0h", alloc_id, expected_id);
+          errors++;
+        end
+        msg.order_id = alloc_id;
+        if ($test$plusargs("trace")) $display("[%0d] alloc %0h for gseq %0d", cycle, alloc_id, msg.gseq);
+        alloc_pop = 1'b1;
+        step();
+        alloc_pop = 1'b0;
+      end else begin
+        crl_result_t reject;
+        if (model_has) begin
+          $error("pool empty where the model allocates %0h", expected_id);
+          errors++;
+        end
+        reject               = '0;
+        reject.kind          = ResReject;
+        reject.reason        = RsnPoolEmpty;
+        reject.instrument    = msg.instrument;
+        reject.order_session = msg.session;
+        reject.flags.last    = 1'b1;
+        entry.front_done     = 1'b1;
+        entry.got.push_back(reject);
+        entry.expected.push_back(reject);
+        entry.msg = msg;
+        window.push_back(entry);
+        released++;
+        return;
+      end
+    end
+
+    entry.msg = msg;
+    model.process(msg, entry.expected);
+    window.push_back(entry);
+    released++;
+  endtask
+
+  task automatic wait_idle();
+    while (window.size() != 0) step();
+    repeat (SettleCycles) step();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Message builders
+  // --------------------------------------------------------------------------
+
+  function automatic int unsigned price_of(int unsigned tick);
+    return PriceBase + tick * PriceStep;
+  endfunction
+
+  function automatic crl_book_msg_t new_order(int unsigned inst, int unsigned session, bit side,
+                                              int unsigned tick, int unsigned quantity,
+                                              crl_ord_type_e ord_type = OrdLimit,
+                                              crl_tif_e tif = TifDay, bit post_only = 1'b0,
+                                              int unsigned aux = 0);
+    crl_book_msg_t msg;
+    msg            = '0;
+    msg.kind       = BkNew;
+    msg.instrument = InstW'(inst);
+    msg.session    = SessionW'(session);
+    msg.stp_group  = GroupW'(session + 1);
+    msg.side       = crl_side_e'(side);
+    msg.ord_type   = ord_type;
+    msg.tif        = tif;
+    msg.post_only  = post_only;
+    msg.tick       = (ord_type == OrdMarket) ? '0 : TickW'(tick);
+    msg.price      = (ord_type == OrdMarket) ? '0 : price_of(tick);
+    msg.quantity   = quantity;
+    msg.aux_qty    = aux;
+    return msg;
+  endfunction
+
+  function automatic crl_book_msg_t named(crl_book_kind_e kind, int unsigned inst,
+                                          int unsigned session, int unsigned id,
+                                          int unsigned tick = 0, int unsigned quantity = 0);
+    crl_book_msg_t msg;
+    msg            = '0;
+    msg.kind       = kind;
+    msg.instrument = InstW'(inst);
+    msg.session    = SessionW'(session);
+    msg.order_id   = id;
+    msg.tick       = TickW'(tick);
+    msg.price      = price_of(tick);
+    msg.quantity   = quantity;
+    return msg;
+  endfunction
+
+  function automatic crl_book_msg_t state_msg(int unsigned inst, crl_trade_state_e state);
+    crl_book_msg_t msg;
+    msg            = '0;
+    msg.kind       = BkState;
+    msg.instrument = InstW'(inst);
+    msg.state      = state;
+    return msg;
+  endfunction
+
+  function automatic crl_book_msg_t mass_msg(int unsigned session);
+    crl_book_msg_t msg;
+    msg         = '0;
+    msg.kind    = BkMassSession;
+    msg.barrier = 1'b1;
+    msg.session = SessionW'(session);
+    return msg;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Tests
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned NumTestInstruments = (Cfg.NumInstruments < 3) ? Cfg.NumInstruments : 3;
+  localparam int unsigned NumTestSessions    = 4;
+  localparam int unsigned MidTick            = Cfg.NumTicks / 2;
+
+  task automatic open_instruments();
+    for (int unsigned inst = 0; inst < NumTestInstruments; inst++) begin
+      release_message(state_msg(inst, StateContinuous));
+    end
+  endtask
+
+  task automatic random_traffic(int unsigned count);
+    for (int unsigned number = 0; number < count; number++) begin
+      int unsigned inst;
+      int unsigned session;
+      int unsigned choice;
+      bit          side;
+      int unsigned tick;
+      int unsigned quantity;
+      order_s      target;
+
+      inst     = $urandom_range(NumTestInstruments - 1);
+      session  = $urandom_range(NumTestSessions - 1);
+      side     = $urandom_range(1);
+      tick     = MidTick - 6 + $urandom_range(12) + (side ? 1 : -1);
+      quantity = 1 + $urandom_range(30);
+      choice   = $urandom_range(99);
+
+      if (choice < 45) begin
+        release_message(new_order(inst, session, side, tick, quantity));
+      end else if (choice < 52) begin
+        release_message(new_order(inst, session, side, tick, quantity, OrdLimit, TifIoc));
+      end else if (choice < 55) begin
+        release_message(new_order(inst, session, side, 0, quantity, OrdMarket, TifIoc));
+      end else if (choice < 60) begin
+        release_message(new_order(inst, session, side, tick, quantity, OrdLimit, TifDay, 1'b1));
+      end else if (choice < 66 && Cfg.EnIceberg) begin
+        release_message(new_order(inst, session, side, tick, quantity + 10, OrdIceberg, TifDay,
+                                  1'b0, 1 + $urandom_range(5)));
+      end else if (choice < 80) begin
+        if (model.live_count(inst) != 0 &&
+            model.pick_live(inst, $urandom_range(model.live_count(inst) - 1), target)) begin
+          release_message(named(BkCancel, inst, target.session, target.id));
+        end
+      end else if (choice < 93) begin
+        if (model.live_count(inst) != 0 &&
+            model.pick_live(inst, $urandom_range(model.live_count(inst) - 1), target)) begin
+          int unsigned new_tick;
+          int unsigned new_quantity;
+          new_tick     = ($urandom_range(1)) ? target.tick : tick;
+          new_quantity = 1 + $urandom_range(target.visible + target.hidden + 5);
+          release_message(named(BkModify, inst, target.session, target.id, new_tick,
+                                new_quantity));
+        end
+      end else if (choice < 95) begin
+        // A named order that does not exist, or an old generation
+        release_message(named(BkCancel, inst, session,
+                              $urandom_range(Cfg.NumOrders - 1) | (($urandom_range(3)) << IdSlotBits)));
+      end else if (choice < 97) begin
+        release_message(state_msg(inst, $urandom_range(1) ? StateHalted : StateContinuous));
+        release_message(state_msg(inst, StateContinuous));
+      end else if (choice < 98) begin
+        wait_idle();
+        release_message(mass_msg(session));
+      end else begin
+        crl_book_msg_t msg;
+        msg            = '0;
+        msg.kind       = BkRefPrice;
+        msg.instrument = InstW'(inst);
+        msg.tick       = TickW'(MidTick);
+        msg.price      = price_of(MidTick);
+        release_message(msg);
+      end
+    end
+  endtask
+
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("messages=%d", messages));
+    void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("stall=%d", stall_percent));
+    void'($value$plusargs("retire_delay=%d", retire_delay_percent));
+    void'($urandom(seed));
+
+    model = new(Cfg.NumOrders, Cfg.NumTicks, Cfg.NumInstruments, IdSlotBits, Cfg.EnIceberg,
+                Cfg.EnPriceBand);
+    for (int unsigned inst = 0; inst < Cfg.NumInstruments; inst++) begin
+      dyn_table[inst] = '0;
+    end
+
+    repeat (5) step();
+    rst_n = 1'b1;
+    while (!(pool_init_done && ladder_init_done)) step();
+    last_progress = cycle;
+
+    open_instruments();
+    unique case (test_name)
+      "random": random_traffic(messages);
+      default:  $fatal(1, "unknown test %s", test_name);
+    endcase
+    wait_idle();
+
+    $display("released %0d messages, retired %0d, checked %0d results, %0d fills", released,
+             retired, checked_results, fills_seen);
+    if (errors == 0 && retired == released) begin
+      $display("TEST PASSED");
+    end else begin
+      $fatal(1, "tb_crl_book: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
