@@ -1,0 +1,637 @@
+=========================
+Corella-ME Architecture
+=========================
+
+1 Design
+========
+
+Corella-ME runs on one clock (``clk_i``, 533 MHz, period 1.876 ns) with one
+active-low asynchronous reset (``rst_ni``). Gateway frames of 32 bytes are
+checked per port and per session and wait in per-port queues. The fair
+sequencer releases them in timestamp order and gives each one a 64-bit global
+sequence number. A front pipeline checks each message against the static
+instrument and session settings. The dispatcher issues messages to a single
+book pipeline, which serializes the work on one instrument and interleaves
+different instruments. The reorder buffer restores sequence order and hands
+the results to the journal writer and to the report and feed formatter, so
+every output leaves in global sequence order.
+
+The data path is shown below.
+
+::
+
+   gw rx[P] -> ingress -> sequencer -> front -> dispatch -> book pipeline -> reorder buffer -+-> journal writer -> AXI4 ring
+                 |           ^  ^        |                 (match, pool,                      |
+                 | rejects   |  |        +- front rejects   ladder, auction,                  +-> formatter -> gw tx[P], feed
+                 +-----------|--|---------------------------------------> formatter
+   time_i -> ingress,        |  +-- replay reader (AXI4 reads)
+             sequencer,      +----- control (APB4, mailbox, counters, cancel-on-disconnect)
+             control
+
+Every output and every exchange order ID depends on the sequenced stream
+alone and never on timing. Replay and the reference model therefore
+reproduce them exactly. The state of one instrument is changed only by that
+instrument's ops, which run in sequence order. State shared across
+instruments is changed only in sequence order. Order slots are allocated in
+the front pipeline and returned at retire, and session lists are linked and
+unlinked at retire.
+
+2 Configuration
+===============
+
+Every module takes one parameter ``Cfg`` of type ``crl_pkg::crl_cfg_t``. The
+fields and their ranges are listed below. Field widths are derived from the
+struct in ``crl_pkg``.
+
+========================  ==========  ================
+Field                     Default     Tested range
+========================  ==========  ================
+NumPorts                  16          2 to 32
+NumSessions               1,024       16 to 4,096
+NumInstruments            256         1 to 1,024
+NumTicks                  512         64 to 2,048
+NumOrders                 65,536      1,024 to 262,144
+MaxInFlight               16          1 to 32
+EnAuction                 1           0 or 1
+EnIceberg                 1           0 or 1
+EnStp                     1           0 or 1
+EnPriceBand               1           0 or 1
+========================  ==========  ================
+
+NumTicks and NumOrders are powers of two. MaxInFlight is the number of
+sequenced messages between release and retire.
+
+Four named builds are used throughout, as listed below.
+
+=========  =================  =============================================
+Build      Wrapper            Settings
+=========  =================  =============================================
+default    ``crl_default``    the defaults above
+lean       ``crl_lean``       the defaults with all four features removed
+small      ``crl_small``      2 ports, 16 sessions, 8 instruments, 64 ticks,
+                              1,024 orders, 16 in flight
+large      ``crl_large``      32 ports, 4,096 sessions, 1,024 instruments,
+                              2,048 ticks, 262,144 orders, 32 in flight
+=========  =================  =============================================
+
+The default and lean builds are shipped. The targets are measured at the
+default build and at both corners. One instrument and one message in flight
+cannot carry the eight-instrument target, so they get functional tests only.
+
+3 Units
+=======
+
+The twelve units are listed below. Each has one top module of the same name
+and may be split into several files.
+
+================================  ==================  ==========================================
+Unit                              Module              Function
+================================  ==================  ==========================================
+Ingress                           ``crl_ingress``     Frame assembly, field checks, session
+                                                      binding, session sequence check, token
+                                                      buckets, heartbeats, ingress rejects
+Fair sequencer                    ``crl_sequencer``   Port queues, watermarks, merge tree,
+                                                      rotating tie rank, global sequence number,
+                                                      control port
+Dispatcher and scoreboard         ``crl_dispatch``    Window, per-instrument serialization,
+                                                      barriers, parking and resume
+Instrument table                  ``crl_instrument``  Static definitions for the front, trading
+                                                      state and reference price for the book
+Validation and risk               ``crl_risk``        Front checks, tick and lot conversion,
+                                                      notional multiply, permissions, slot
+                                                      allocation
+Order pool                        ``crl_order_pool``  Slots, high-water allocator, free FIFO,
+                                                      generations, level links, session lists
+Price ladder                      ``crl_ladder``      Level entries, occupancy bitmaps,
+                                                      two-level find-first-set
+Matching core                     ``crl_match``       Op sequencing for every order type, fills,
+                                                      modify, icebergs, self-trade prevention,
+                                                      pre-scan, mass cancel walks
+Auction uncross                   ``crl_auction``     Crossed-range scan, indicative price and
+                                                      volume, uncross price
+Report and feed formatter         ``crl_report``      Execution reports per session port, feed
+                                                      events, channel sequence numbers, port
+                                                      output queues
+Journal reorder buffer            ``crl_journal``     Reorder buffer, journal writer, replay
+                                                      reader and compare
+Control                           ``crl_control``     APB4 registers, counters, interrupts, admin
+                                                      mailbox, cancel-on-disconnect
+================================  ==================  ==========================================
+
+The top level is ``crl_engine``. The common cells are ``crl_ram_1rw``,
+``crl_ram_1r1w``, ``crl_fifo``, ``crl_skid``, ``crl_rr_arb``, ``crl_ffs`` and
+``crl_mul32``. Every RAM larger than a few hundred bits sits behind one of
+the two RAM wrappers.
+
+4 Message Flow
+==============
+
+4.1 Ingress
+-----------
+
+Each port has its own frame assembler and field checks. A frame must have a
+known gateway type, zero flags and reserved fields, ``tlast`` on the fourth
+beat, a session in range, and a timestamp that is neither below the port's
+previous accepted timestamp nor more than the future bound above
+``time_i``. The future bound is an APB register in nanoseconds with a reset
+value of 1,000,000. A rejected frame does not advance the port's previous
+timestamp. Without this bound, a single frame stamped far in the future
+would block its port for good and could stop the engine.
+
+A shared session stage serves the ports round-robin at one message every 2
+cycles, because its session table is single-ported. It checks that the
+session is defined, enabled and bound to the port, that the session sequence
+number equals the expected one and that the session's token bucket holds a
+token. A lower number is a duplicate, which is dropped and counted. A higher
+number is a gap, which is rejected and leaves the expected number unchanged.
+Back-to-back messages of one session are forwarded through the
+read-modify-write.
+
+Heartbeats only advance the port watermark. A session-down frame disables the
+session at ingress, so its later frames are rejected. When the session has
+cancel-on-disconnect enabled, a session mass cancel carrying the frame's
+timestamp enters the port queue behind every frame the session sent before.
+Ingress rejects are returned to the port through the formatter's port
+arbiter and are neither sequenced nor journaled.
+
+4.2 Fair Sequencer
+------------------
+
+Each port has a queue of eight accepted entries, and the port's ``tready``
+falls when it is full. The watermark of a port is the greater of its latest
+message or heartbeat timestamp and ``time_i`` minus the skew window. The skew
+window is set by APB from 0 to 10,000 ns. The control port has index
+NumPorts, takes admin frames from the mailbox stamped with ``time_i``, and
+its watermark is ``time_i``.
+
+An entry whose timestamp is below its port's watermark when it enters the
+queue is late. Its effective timestamp is raised to the watermark, it is
+flagged and it is counted. This applies to every entry, including the mass
+cancel that control queues for cancel-on-disconnect with the port's latest
+timestamp (section 11.2).
+
+The smallest head by effective timestamp and rank is released once every
+port with an empty queue has a watermark strictly above its timestamp. The
+rank rotates with the timestamp over all NumPorts + 1 inputs. The base
+input is the timestamp folded into [0, NumPorts] and the rank of input p is
+(p - base) modulo NumPorts + 1, lower first. Any node can therefore resolve a
+tie from the two timestamps alone, and the rank used is journaled with the
+input.
+
+The rule is built as a pipelined merge tree of two-input nodes. Each node
+holds a one-entry buffer and makes one comparison per cycle. It forwards the
+smaller head when the other side has a larger head, or has no head and a
+bound strictly above the head's timestamp. Every node passes upward a lower
+bound on any future release from its subtree, which is the minimum over its
+two children of the child's head timestamp, or of the child's bound when the
+child has no head. A node never waits for both children to be empty before
+it passes a bound upward. A release loop that recomputes the full minimum
+after every release cannot close in 4 cycles and is not used.
+
+Release at the root assigns the global sequence number (1 after reset) and a
+reorder buffer index, and stalls when MaxInFlight messages are between
+release and retire. The root sustains one release per 4 cycles at 33 inputs.
+
+4.3 Front Pipeline
+------------------
+
+The front pipeline (``crl_risk`` with the static half of ``crl_instrument``)
+takes one message per cycle at a fixed latency of about 10 cycles. It
+decodes the frame and converts the price to a tick index, which must be an
+exact multiple of the tick size inside [0, NumTicks) above the instrument's
+ladder base. It checks the lot multiple, the quantity limits, the session's
+permissions and the notional against the session limit. The notional is a
+32 x 32 multiply in ``crl_mul32``. Division is a multiply by a reciprocal
+that ``crl_instrument`` computes with a serial divider when an instrument is
+defined, followed by a multiply back to prove the result exact. A message
+that fails is written to its reorder buffer entry as complete with a reject
+result.
+
+Every new order that passes takes its order slot here, in sequence order.
+Fresh slots come from a high-water counter until it reaches NumOrders, and
+returned slots come from the free FIFO after that. The sequence of slots
+handed out is therefore fixed by the sequenced stream. When neither has a
+slot, the order waits until it is the reorder buffer head and is then
+rejected for an empty pool if there is still none.
+
+An admin message that changes instrument, session or global settings is a
+config barrier. It completes in the front and takes effect at retire, and
+the front holds every younger message until it has retired, because the
+front reads those settings ahead of dispatch.
+
+4.4 Dispatch and Hazards
+------------------------
+
+The window has MaxInFlight entries indexed like the reorder buffer.
+Instrument messages (orders, cancels, modifies, trading state changes,
+reference prices and indicative requests) issue oldest first when no older
+message on the same instrument is waiting, issued or parked. The scoreboard
+holds the instruments that are issued or parked and is released when the
+message's last op has written. A trading state change therefore takes effect
+exactly at its sequence point, and a halt sequenced between two messages on
+one instrument splits them. One message issues per 4-cycle slot.
+
+Barriers are every mass cancel and every session, instrument or global
+definition change. A barrier issues only as the reorder buffer head with the
+book pipeline idle, and nothing younger issues until it finishes.
+
+A message that is not the reorder buffer head runs at most two ops. It then
+parks in its window entry with its context (remaining quantity, cursor,
+progress flags and auction sums), keeps its instrument busy and resumes as
+soon as it becomes the head. A parked head resumes ahead of any new issue.
+The rule bounds the result records that a younger message holds to the two
+slots of its reorder buffer entry. Without it, a long sweep behind the head
+has nowhere to put its third result (section 11.3).
+
+4.5 Book Pipeline
+-----------------
+
+The book pipeline issues at most one op per 4-cycle slot. An op is one step
+of a message. It reads the instrument's trading state and reference price,
+touches at most one resting order and one level entry, and emits exactly one
+result. The op kinds are place, fill, cancel, unlink, reduce, pre-scan step,
+auction step and reject. ``crl_match`` drives ``crl_order_pool``,
+``crl_ladder`` and ``crl_auction``, which have no other client during an op.
+
+Four rules hold for every op:
+
+1. Every large RAM is single-ported with one cycle of read latency and sees
+   at most four accesses per op.
+2. Ops on one instrument see the previous op's writes, by closing the loop
+   within the slot or by forwarding.
+3. Ops never write structures shared across instruments. Slot return and
+   session-list updates are made by the order pool from the retire stream.
+   A session mass cancel reads the session list only as a barrier.
+4. From an op's first read of instrument state to its last write takes at
+   most 12 cycles, so one instrument takes a single-op message every 16
+   cycles.
+
+The order data holds the order's instrument. Every op on a named order checks
+that the slot is in use and that its generation, instrument and session
+match before any write.
+
+A modify that keeps the price and does not increase the quantity is one
+reduce op and keeps priority. A modify that changes the price or increases
+the quantity runs every check that can reject it (trading state, price band,
+post-only against the current book, order state) in its first op, before any
+write. Only when all pass is the order unlinked, keeping its slot and ID, and
+the ordinary new-order sequence runs at the new price. A modify that crosses
+the book therefore trades. A modify that fails leaves the original order
+resting with its priority and is answered with a reject.
+
+A sweep keeps the current level entry and both bitmap rows of the instrument
+in registers and prefetches the next level entry and its head order, so a
+level change costs no more than a fill. A resting iceberg whose visible part
+is used up refills from its hidden quantity and moves to the tail of its
+level within the same fill op. A mass cancel removes one order per op,
+walking the session list (session scope) or the bitmaps and level queues
+(instrument scope).
+
+FOK and minimum-quantity orders first run a pre-scan of available quantity
+from the best level to the limit, order by order in priority order. With
+self-trade prevention in cancel-resting mode, own-group orders are skipped
+and all other visible and hidden quantity is counted. In cancel-aggressor,
+cancel-both and decrement modes, counting stops at the first own-group order.
+Ahead of that order in its level only visible quantity is counted, and a
+level's hidden quantity is added only after the whole level has been scanned
+without finding an own-group order. An iceberg that refills moves behind the
+own-group order, so its hidden quantity cannot be reached. A fill-or-kill
+order thus never executes in part.
+
+Price bands are checked at the first op against the reference price
+captured then. A market order stops at the band edge and its remainder is
+cancelled. Fills are at the resting order's price, except in an uncross.
+
+The auction unit finds the uncross price. The candidates are every occupied
+level in the crossed range and every gap between two adjacent occupied
+levels, because volume and imbalance are constant across a gap and a gap is
+one candidate range. The winner has the greatest executed volume, then the
+least imbalance, then the tick nearest the reference price among all winning
+ranges. On equal distance the lower tick wins. The scan is made of
+auction-step ops that each read at most four level entries and carry their
+running sums in the message context, so it obeys the op rules and parks like
+any other multi-op message. Indicative price and volume are recomputed by a
+sequenced indicative message that control issues at a programmable interval
+for each instrument in call whose book has changed. The uncross runs in the
+message that takes the instrument out of call, as auction-step ops followed
+by fill ops at the uncross price.
+
+4.6 Reorder Buffer and Outputs
+------------------------------
+
+A reorder buffer entry holds the input record and up to two results. Results
+of the head pass straight through once its stored results have drained. The
+head issues a further op only while the pass-through path has at least four
+free places, which covers every op it can have in flight (section 11.3).
+Retire hands each input record and its results to the journal writer and to
+the formatter, each behind its own FIFO, and stalls when either is full.
+
+The formatter turns each result into execution reports for the sessions
+involved, each sent on the session's bound port, and into at most one feed
+event, which carries its instrument's channel and that channel's sequence
+number. A refilling iceberg fill is one execute-and-replenish event. A mass
+cancel reports once to the requester with the count of cancelled orders, and
+the book changes appear on the feed. Feed backpressure stalls retire.
+
+The formatter adds up the cycles it has waited on each port since that
+port's queue last drained below half. When the sum passes the port timeout,
+the port is failed. Its reports are discarded and counted, an interrupt is
+raised and cancel-on-disconnect runs for its sessions. A slow but live port
+is failed in the same way and cannot hold up the engine for longer than the
+timeout.
+
+4.7 Journal and Replay
+----------------------
+
+The journal is a ring in host memory. It holds 32-byte input records (the
+sequenced frame with its effective timestamp, late flag and port) and
+16-byte result records, one per op, in global sequence order. Header records
+carry the full sequence number and time. The writer issues INCR bursts of up
+to 16 beats that never cross 4 KB and keeps at least four writes
+outstanding. It publishes a commit pointer as write responses return and
+stalls when the ring is full against the host's read pointer. It keeps each
+burst's data until an OKAY response. An error response is retried up to a
+programmable limit. After that, the sequencer stops releasing, the data stays
+held and an interrupt is raised, and an APB command resumes the retries. A
+partial burst is flushed once the writer's input FIFO has been empty for 8
+cycles, so a commit never waits for more records.
+
+By default outputs can leave before their journal records are committed,
+which gives the latency target. After a reset, outputs past the commit
+pointer are then in no journal. The durable-output option makes the
+formatter release each result's outputs once the message's input record and
+that result's own record are committed. It does not wait for the message's
+later records, because a long sweep or mass cancel would otherwise fill the
+formatter FIFO, stall retire and keep its own records from the writer.
+
+In replay mode the gateway ports accept nothing. The replay reader fetches
+records between two pointers, injects the input records after the sequencer
+with their journaled sequence number and timestamp, and compares every
+regenerated result record bit for bit with the journaled one. A divergence
+stops replay and raises an interrupt. Port and feed outputs are suppressed
+after all state updates, so channel sequence numbers still advance. An APB
+option leaves the outputs on. Replay also restores the expected session
+sequence numbers, the next global sequence number and the tie rank state,
+so live operation can continue from the end of the ring.
+
+4.8 Control
+-----------
+
+Control decodes APB4, holds the 64-bit counters, the interrupt status,
+enable and clear registers, and an admin mailbox whose doorbell queues one
+32-byte admin frame into the sequencer's control port. Cancel-on-disconnect
+starts on a session-down frame (that session alone), on a port idle timeout
+or a failed port (every session bound to the port), or on an APB request.
+Control walks the port's session list. For each session with
+cancel-on-disconnect enabled it disables the session at ingress and places a
+session mass cancel in that session's own port queue, behind the frames
+already accepted and stamped with the port's latest timestamp. Every frame
+the session sent before the disconnect is thus sequenced ahead of its
+cancel.
+
+5 Storage
+=========
+
+The large arrays at the default build are listed below. Each sits behind
+``crl_ram_1rw`` unless noted. The wrapper maps arrays over 4,096 bits to the
+ASAP7 fakeram macros for synthesis.
+
+=====================================  ===========  ===================  ============================
+Array                                  Owner        Rows x bits          Accesses
+=====================================  ===========  ===================  ============================
+Order data                             order pool   65,536 x about 230   read, write per op
+Level next links                       order pool   65,536 x 17          up to 4 per op
+Level prev links                       order pool   65,536 x 17          up to 3 per op
+Session links, updated at retire       order pool   65,536 x 34          up to 3 per retired op
+Free FIFO of returned slots            order pool   65,536 x 17          pop in front, push at retire
+Session list heads, updated at retire  order pool   1,024 x about 50     read, write per retired op
+Level entries                          ladder       262,144 x about 150  read, write per op
+Occupancy bitmap, one row per side     ladder       512 x 512            read, write per op
+Instrument static and dynamic tables   instrument   256 x about 250      front read, book read, write
+Session ingress and risk settings      ingress,     1,024 each           one read-modify-write per
+                                       risk                              message
+Port queues, reorder buffer, port      sequencer,   small                ``crl_ram_1r1w`` or flops
+output queues                          journal,
+                                       report
+=====================================  ===========  ===================  ============================
+
+The order data row holds in-use flag, generation, instrument, side, tick,
+price, visible, hidden and peak quantity, session, self-trade group and the
+session sequence number of the order.
+
+6 Budgets
+=========
+
+The throughput targets follow from the 4-cycle op slot. A message that
+touches one order (a resting add, a cancel, or an aggressor that fills
+exactly one resting order) is one op. Eight or more interleaved instruments
+give one message every 4 cycles and one instrument gives one every 16. A
+sweep costs 4 cycles per fill and a mass cancel 4 cycles per order. Both are
+measured with the counterparties' sessions on ports other than the
+aggressor's, because one port carries one 32-byte report every 4 cycles.
+
+The latency target is 48 cycles from release to the first beat of the
+aggressor's execution report, for an order that fills one resting order on
+idle queues. The allocation below leaves 14 cycles of margin.
+
+=====================================  ======
+Section                                Cycles
+=====================================  ======
+Release to front pipeline              1
+Front pipeline                         10
+Window insert and issue                3
+Book pipeline to result                10
+Reorder buffer to formatter            3
+Formatter to first beat on the port    7
+Total                                  34
+=====================================  ======
+
+At one single-op message every 4 cycles the journal uses 3 of every 4
+available beats (one input record and one result record). The feed carries
+one 4-beat event per op, which is its full rate, so no op may emit more than
+one feed event. Each gateway port carries one report every 4 cycles.
+
+At the slow corner a 32-bit add takes about 1.1 ns and a 16 x 16 multiply
+about 1.5 ns. A pipeline stage therefore holds one 32-bit add with its
+compare and mux. A 32 x 32 multiply takes three stages, a 64-bit timestamp
+compare takes two stages or compares narrowed differences, and the
+find-first-set takes two stages over 512 bits and three over 2,048.
+
+7 Errors
+========
+
+Each error condition has one outcome, listed below. The reason codes are
+given in the interface specification.
+
+=============================================  ===========  ==============================================
+Condition                                      Detected in  Outcome
+=============================================  ===========  ==============================================
+Malformed frame, unknown, unbound or           ingress      reject report when the session is known,
+disabled session                                            counter
+Timestamp backwards or beyond the future       ingress      reject report, previous timestamp kept
+bound
+Duplicate session sequence number              ingress      dropped and counted
+Gap in the session sequence number             ingress      reject report, expected number unchanged
+Throttled                                      ingress      reject report, counter
+Late frame                                     sequencer    sequenced at the raised timestamp, flagged,
+                                                            counted
+Bad instrument, off tick, outside the          front        reject result, sequenced and journaled
+ladder, lot, limits, notional, permission,
+feature removed, order pool empty
+Trading state forbids, band, FOK not           book         reject or cancel result
+fillable, post-only would cross, minimum
+quantity not met
+Unknown, stale, foreign or wrong-instrument    book         reject result, nothing written
+order ID
+Ring full                                      journal      stall
+AXI error response                             journal      retried, then the sequencer stops with the
+                                                            data held and an interrupt is raised
+Port output stuck past the timeout             report       port failed, reports discarded, interrupt,
+                                                            cancel-on-disconnect
+Replay divergence                              journal      replay stops, interrupt
+=============================================  ===========  ==============================================
+
+8 Reset and Initialization
+==========================
+
+There is one reset domain. While ``rst_ni`` is low and during the
+initialization walk that follows it, no gateway port accepts a frame, every
+``tvalid`` is low, the AXI master starts nothing and the mailbox doorbell is
+refused. APB register reads and writes are served from the first cycle after
+reset, and a status bit shows the end of the walk.
+
+The walk clears the bitmap rows, the session tables and the instrument valid
+bits. It also clears the in-use flag and the generation of every order row,
+because the order RAM keeps its contents through reset. Without this, a
+cancel that names an order from before the reset could match a slot already
+handed to a new order. The walk takes max(2 x NumInstruments, NumSessions,
+NumOrders) cycles, which is 65,536 at the default build. Slots are still
+handed out from the high-water counter first and from the free FIFO after
+that. Messages in flight at reset are lost, and the host restores state by
+replay.
+
+9 Build Options
+===============
+
+The logic of a removed feature is not generated. A message that asks for it
+is rejected in the front pipeline as unsupported, and its registers read as
+zero. The lean build passes the same lint, test and elab as the default.
+
+10 Design Decisions
+===================
+
+The second design review raised six cases. They were settled as follows,
+and the rules are stated in their places above.
+
+===  ==========================================================  ==========
+No.  Decision                                                    Section
+===  ==========================================================  ==========
+1    A modify runs every check that can reject it in its first   4.5
+     op and unlinks only when all pass.
+2    Ingress rejects timestamps beyond the future bound, and     4.1, 4.2
+     every merge node passes up the minimum of its children's
+     head timestamp or bound.
+3    The FOK and minimum-quantity pre-scan adds a level's        4.5
+     hidden quantity only after the level has been scanned
+     without an own-group order, in the three stopping modes.
+4    The uncross evaluates gaps between occupied levels as       4.5
+     candidate ranges and breaks the final tie by distance to
+     the reference price, lower tick first.
+5    Durable output releases each result once the input record   4.7
+     and that result's record are committed, and the writer
+     flushes partial bursts.
+6    The initialization walk clears the in-use flag and          8
+     generation of every order row.
+===  ==========================================================  ==========
+
+11 Protocol Models
+==================
+
+11.1 Models
+-----------
+
+Two Murphi models check the sequencer protocol and the dispatch, park and
+reorder pipeline. ``make model`` runs both with rumur outside CI. Their
+sizes and what they leave out are given in the verification plan. The
+decisions and findings below are part of this specification.
+
+11.2 Sequencer Model
+--------------------
+
+The model has two gateway ports and the control port, a merge tree of one
+pair node and a root, abstract timestamps 0 to 3, a skew window and a future
+bound of one unit, and one session per port. The following decisions were
+made where the plan was open:
+
+* The tie rank rotates over all NumPorts + 1 inputs, including the control
+  port. Release order holds for any rank that is a total order over the
+  inputs for each timestamp. The rotation serves fairness only, which the
+  model does not check.
+* The merge tree is taken to settle between two steps of abstract time,
+  since its latency is a few cycles. Bounds are computed from the current
+  state and the staleness of registered bounds is not modelled.
+* A frame with an unrecoverable stamp (such as all ones) is represented by a
+  stamp above every time the run reaches.
+
+The model found the following:
+
+* With the plan's original node rule, which passes a bound upward only when
+  both children are empty, a settled tree can leave a message that is due
+  unreleased. In the counterexample, port 0 queues an order at timestamp 1,
+  port 1 sends a heartbeat at timestamp 1 and control queues an admin
+  message at timestamp 0. The pair node holds the port 0 head, which waits
+  for port 1, and passes no bound, so the admin message waits although port
+  1 is past it. Decision 2 fixes this, and the model passes with it.
+* Without the future bound, a frame with an unrecoverable stamp is never
+  released and its port never drains. The model passes with the bound.
+* The mass cancel that control queues for cancel-on-disconnect is stamped
+  with the port's latest timestamp, which can lie below the idle bound after
+  other ports' messages above it have been released. It must go through the
+  same late check as a frame and be raised to the watermark. Otherwise it is
+  released out of order.
+* The release condition must be strict. When a watermark equal to the head's
+  timestamp is accepted, a later frame at that timestamp with a lower rank is
+  released after it.
+
+11.3 Dispatch Model
+-------------------
+
+The model has two instruments, a window of three entries, a book pipeline of
+three slots (12 cycles), a retire FIFO of two records and six messages per
+run. One model step is one 4-cycle op slot. The messages are single-op
+orders, three-op sweeps, trading state changes, two-op mass cancels, config
+barriers and front rejects. The following decisions were made where the plan
+was open:
+
+* The scoreboard is released when a message's last op writes, not at retire.
+  A trading state change writes the state in its own op.
+* Any entry that can issue may take the slot, except that the head always
+  wins when it can issue. This covers oldest-first selection and a matching
+  core that keeps one message until it finishes or parks.
+* The head issues a further op only when its stored results, its ops in
+  flight and the new op fit in its two record slots plus the free space of
+  the retire path. The pass-through path's limit of four free places in the
+  RTL is this rule with a fixed margin for three ops in flight.
+* A front reject enters the window complete with one stored result.
+* A config barrier holds every younger release until it retires.
+
+The model found the following:
+
+* Without the head's room check, a head sweep whose results meet a full
+  retire FIFO with both record slots taken has nowhere to put its next
+  result.
+* Without the two-op park rule, a sweep behind the head has nowhere to put
+  its third result while the head's records wait on a full retire FIFO. With
+  the rule, no deadlock remains.
+* A barrier that may issue before it is the head overtakes older messages.
+* When a barrier is the head, the book pipeline is always empty, because
+  every older message has retired and every younger one is held. The
+  pipeline-idle condition is kept in the RTL as a guard, but the model shows
+  it adds nothing.
+* The scoreboard alone keeps one instrument's messages in order, because
+  selection of the oldest candidate already covers older waiting messages.
+  Without the scoreboard, or when it is released at the issue of the last op
+  instead of its write, a message issued right behind a halt on its
+  instrument reads the state before the halt.
+* Writing the trading state at release instead of in the op makes an older
+  message still in flight see the new state.
