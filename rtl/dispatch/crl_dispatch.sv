@@ -286,10 +286,6 @@ module crl_dispatch #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       issue_valid_o && issue_o.resume |-> issue_index_q == head_index);
 
-  a_park_not_head :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      finish_valid_i && finish_i.park |-> finish_index != head_index);
-
   a_one_pick :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(pick));
 

@@ -1,0 +1,3 @@
+rtl/crl_pkg.sv
+rtl/auction/crl_auction.sv
+dv/unit/auction/tb_crl_auction.sv
