@@ -774,6 +774,14 @@ module crl_match #(
       end
 
       StFill3: begin
+        // A modified order that fills completely leaves the book here
+        if (agg_q.modify && ctx_q.remaining == '0) begin
+          order_req_o          = 1'b1;
+          order_we_o           = 1'b1;
+          order_addr_o         = agg_slot;
+          order_wdata_o        = target_q;
+          order_wdata_o.in_use = 1'b0;
+        end
         if (ctx_q.remaining == '0) begin
           boundary = 1'b1;
         end else if (!level_empty_q || level_loaded_q) begin

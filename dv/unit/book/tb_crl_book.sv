@@ -460,6 +460,15 @@ module tb_crl_book #(
     return out;
   endfunction
 
+  function automatic string show(crl_result_t value);
+    return $sformatf({"kind %0d reason %0h inst %0d id %0h sess %0d contra %0h/%0d price %0d ",
+                      "qty %0d leaves %0d contra_leaves %0d display %0d flags %b pool %0d free %0d"},
+                     int'(value.kind), value.reason, value.instrument, value.order_id,
+                     value.order_session, value.contra_id, value.contra_session, value.price,
+                     value.quantity, value.leaves, value.contra_leaves, value.display,
+                     value.flags, value.pool_op, value.free_contra);
+  endfunction
+
   function automatic void compare(entry_t entry);
     int unsigned count;
     count = (entry.got.size() > entry.expected.size()) ? entry.got.size() :
@@ -470,8 +479,8 @@ module tb_crl_book #(
       got  = (index < entry.got.size()) ? masked(entry.got[index]) : '0;
       want = (index < entry.expected.size()) ? masked(entry.expected[index]) : '0;
       if (got !== want) begin
-        $error("gseq %0d kind %0d result %0d differs\n  got  %p\n  want %p", entry.msg.gseq,
-               entry.msg.kind, index, got, want);
+        $error("gseq %0d kind %0d result %0d differs\n  got  %s\n  want %s", entry.msg.gseq,
+               entry.msg.kind, index, show(got), show(want));
         errors++;
       end
       checked_results++;
