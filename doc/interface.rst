@@ -1,0 +1,872 @@
+=============================
+Corella-ME Interface
+=============================
+
+1 Overview
+==========
+
+Corella-ME takes 32-byte order frames on its gateway ports, sequences them,
+matches them and returns 32-byte execution reports on the same ports. Book
+changes leave as 32-byte order-by-order feed events, and every sequenced
+input and every op result is written to a journal ring in host memory.
+Control and counters are on APB4. All interfaces are synchronous to
+``clk_i``. Every multi-byte field is little-endian, and bit 0 of a 32-byte
+frame is bit 0 of its first byte.
+
+Field names in this document are those of ``crl_pkg``. Enumerated values
+are given in hexadecimal.
+
+2 Ports
+=======
+
+The top-level ports of ``crl_engine`` are listed below. The bus signals are
+carried in request and response structs that are type parameters of the top
+level, with the ``crl_pkg`` structs as defaults.
+
+====================  =========  ========================  ======================================
+Port                  Direction  Type                      Function
+====================  =========  ========================  ======================================
+``clk_i``             in         logic                     clock, 533 MHz
+``rst_ni``            in         logic                     active-low reset, asynchronous assert,
+                                                           synchronous release
+``time_i``            in         logic [63:0]              time in ns, non-decreasing
+``gw_rx_req_i[p]``    in         ``crl_axis_req_t``        gateway frames of port p
+``gw_rx_rsp_o[p]``    out        ``crl_axis_rsp_t``        ``tready`` of port p
+``gw_tx_req_o[p]``    out        ``crl_axis_req_t``        reports to port p
+``gw_tx_rsp_i[p]``    in         ``crl_axis_rsp_t``        ``tready`` of port p's reports
+``feed_req_o``        out        ``crl_axis_req_t``        feed events
+``feed_rsp_i``        in         ``crl_axis_rsp_t``        feed ``tready``
+``axi_req_o``         out        ``crl_axi_req_t``         journal AXI4 master requests
+``axi_rsp_i``         in         ``crl_axi_rsp_t``         journal AXI4 master responses
+``apb_req_i``         in         ``crl_apb_req_t``         APB4 slave requests
+``apb_rsp_o``         out        ``crl_apb_rsp_t``         APB4 slave responses
+``irq_o``             out        logic                     level interrupt
+====================  =========  ========================  ======================================
+
+The gateway arrays have NumPorts elements.
+
+3 Bus Rules
+===========
+
+3.1 AXI4-Stream
+---------------
+
+Every gateway frame, report and feed event is 32 bytes in four 64-bit beats.
+Beat k carries frame bits [64k+63:64k]. ``tkeep`` is all ones and ``tlast``
+is high on the fourth beat only. A source holds ``tvalid`` and the beat
+until ``tready`` is high. On the feed, ``tdest`` carries the instrument's
+feed channel. On gateway reports ``tdest`` is zero.
+
+A received frame with ``tlast`` before its fourth beat is discarded up to
+and including that beat. A frame without ``tlast`` on its fourth beat is
+discarded through the next ``tlast``. Both are rejected as malformed.
+
+A port's ``tready`` is low while ``rst_ni`` is low, during the
+initialization walk, while the port's queue is full and in replay mode.
+
+3.2 AXI4 Master
+---------------
+
+The journal master writes only INCR bursts (``AxiBurstIncr``) of 16-byte
+beats with all byte strobes set. A burst has at most 16 beats and never
+crosses a 4 KB boundary. At least four writes can be outstanding. The data
+of a burst is kept until its OKAY response. A SLVERR or DECERR response is
+retried up to the retry limit of ``RegJournalCtrl``, after which the writer
+stops (section 7.3). Writes use ID 0, size 4 (16 bytes), cache 0011 and
+prot 000, and ``b_ready`` is held high. Reads are issued only in replay
+mode, as INCR bursts within the replay range. IDs are 4 bits wide and
+addresses 64 bits.
+
+3.3 APB4 Slave
+--------------
+
+Addresses are 16-bit byte addresses of 32-bit registers. Every access
+completes without wait states (``pready`` high in the access phase).
+``pslverr`` is set for an unmapped address, for a write to a read-only
+register and for a refused mailbox doorbell.
+
+4 Frames
+========
+
+4.1 Header
+----------
+
+Every frame begins with the 64-bit header and the 64-bit timestamp listed
+below.
+
+==========  ===============  =================================================
+Bits        Field            Content
+==========  ===============  =================================================
+7:0         ``msg_type``     message type (section 4.2)
+15:8        ``flags``        zero from a gateway, sequencer flags in the
+                             journal (section 8.2)
+31:16       ``session``      session number
+63:32       ``session_seq``  session sequence number, starting at 1
+127:64      ``timestamp``    gateway timestamp in ns
+255:128     ``body``         message body (sections 4.3 and 5)
+==========  ===============  =================================================
+
+4.2 Message Types
+-----------------
+
+The message types are listed below. Admin types are accepted only from the
+APB mailbox and are malformed on a gateway port.
+
+==========================  =====  ========  ==========================================
+Type                        Value  Source    Body
+==========================  =====  ========  ==========================================
+``MsgNewOrder``             01     gateway   new order
+``MsgCancel``               02     gateway   cancel
+``MsgModify``               03     gateway   modify
+``MsgMassCancel``           04     gateway   mass cancel
+``MsgHeartbeat``            05     gateway   none, all zero
+``MsgSessionDown``          06     gateway   none, all zero
+``MsgInstDefine``           10     admin     instrument definition
+``MsgTradingState``         11     admin     trading state
+``MsgSessionDefine``        12     admin     session definition
+``MsgRefPrice``             13     admin     reference price
+``MsgIndicative``           14     admin     mass cancel layout (instrument only)
+``MsgGlobal``               15     admin     global settings
+``MsgAdminMassCancel``      16     admin     mass cancel layout (instrument only)
+==========================  =====  ========  ==========================================
+
+Every reserved field must be zero, or the frame is malformed.
+
+4.3 New Order
+-------------
+
+The new-order body is laid out as follows.
+
+==========  ===============  ====================================================
+Bits        Field            Content
+==========  ===============  ====================================================
+143:128     ``instrument``   instrument number
+144         ``side``         0 buy, 1 sell
+147:145     ``ord_type``     0 limit, 1 market, 2 iceberg, 3 minimum quantity
+149:148     ``tif``          0 day, 1 IOC, 2 FOK
+150         ``post_only``    1 for post-only
+153:151     ``stp_mode``     0 none, 1 cancel resting, 2 cancel aggressor,
+                             3 cancel both, 4 decrement
+159:154     reserved
+191:160     ``price``        signed price in price units, unused for market
+223:192     ``quantity``     quantity in units
+255:224     ``aux_qty``      iceberg display size or minimum quantity, zero for
+                             other order types
+==========  ===============  ====================================================
+
+A market order with day time in force is treated as IOC. Post-only is
+invalid with a market order or with IOC or FOK time in force.
+
+4.4 Cancel and Modify
+---------------------
+
+The cancel body is laid out as follows.
+
+==========  ===============  ================================
+Bits        Field            Content
+==========  ===============  ================================
+143:128     ``instrument``   instrument of the order
+159:144     reserved
+191:160     ``order_id``     exchange order ID
+255:192     reserved
+==========  ===============  ================================
+
+The modify body is laid out as follows.
+
+==========  ===============  ================================
+Bits        Field            Content
+==========  ===============  ================================
+143:128     ``instrument``   instrument of the order
+159:144     reserved
+191:160     ``order_id``     exchange order ID
+223:192     ``price``        new price
+255:224     ``quantity``     new quantity
+==========  ===============  ================================
+
+The exchange order ID holds the slot in bits [16:0] and a generation count
+in bits [31:17]. When NumOrders exceeds 131,072 the slot takes bits [17:0]
+and the generation bits [31:18]. A slot handed out for the first time has
+generation 0, and every reuse increments it.
+
+4.5 Mass Cancel
+---------------
+
+The mass-cancel body is laid out as follows. ``MsgIndicative`` and
+``MsgAdminMassCancel`` use the same layout.
+
+==========  ===============  ===============================================
+Bits        Field            Content
+==========  ===============  ===============================================
+143:128     ``instrument``   instrument, or ``AllInstruments`` (FFFF) for
+                             every instrument of the session
+255:144     reserved
+==========  ===============  ===============================================
+
+A gateway mass cancel with ``AllInstruments`` cancels every order of the
+session. Otherwise it cancels the session's orders on one instrument. An
+admin mass cancel cancels every order on the instrument. A mass cancel with
+``session_seq`` 0 was generated by cancel-on-disconnect.
+
+4.6 Heartbeat and Session-Down
+------------------------------
+
+A heartbeat advances its port's watermark and is never sequenced. Its
+session field is ignored and its session sequence number is not checked. A
+session-down frame names the session that has disconnected, which must be
+bound to the port. Its sequence number is not checked.
+
+5 Admin Messages
+================
+
+Admin frames are written into the APB mailbox and queued by the doorbell.
+They are stamped with ``time_i`` when they enter the sequencer's control
+port.
+
+The instrument definition body is laid out as follows.
+
+==========  ================  ==================================================
+Bits        Field             Content
+==========  ================  ==================================================
+143:128     ``instrument``    instrument number
+151:144     ``channel``       feed channel
+152         ``enable``        1 defines the instrument, 0 removes it
+159:153     reserved
+191:160     ``base_price``    price of tick 0 of the ladder
+207:192     ``tick_size``     tick size in price units, nonzero
+223:208     ``lot_size``      lot size in units, nonzero
+239:224     ``band_ticks``    price band half width in ticks, 0 for no band
+255:240     ``max_lots``      largest order quantity in lots
+==========  ================  ==================================================
+
+The trading state body is laid out as follows.
+
+==========  ================  ==================================================
+Bits        Field             Content
+==========  ================  ==================================================
+143:128     ``instrument``    instrument number
+146:144     ``state``         0 closed, 1 pre-open, 2 call, 3 continuous,
+                              4 halted
+255:147     reserved
+==========  ================  ==================================================
+
+The session definition body is laid out as follows.
+
+==========  =========================  ===========================================
+Bits        Field                      Content
+==========  =========================  ===========================================
+143:128     ``session``                session number
+149:144     ``port``                   port the session is bound to
+150         ``enable``                 1 enables the session
+151         ``cancel_on_disconnect``   1 cancels the session's orders on
+                                       disconnect
+159:152     ``permissions``            bit 0 trade, bit 1 market orders,
+                                       bit 2 icebergs, bit 3 FOK
+175:160     ``stp_group``              self-trade group, 0 for none
+191:176     ``throttle_burst``         token bucket size
+207:192     ``throttle_rate``          tokens per 1,024 ns, 0 for no throttle
+255:208     ``notional_limit``         largest price times quantity of one order
+==========  =========================  ===========================================
+
+A session definition resets the expected session sequence number to 1 and
+fills the token bucket. The bucket is refilled when the session is served,
+with tokens = min(burst, tokens + rate x ((time_i - last) >> 10)), where last
+advances by whole periods of 1,024 ns only.
+
+The reference price body is laid out as follows.
+
+==========  ================  ==================================================
+Bits        Field             Content
+==========  ================  ==================================================
+143:128     ``instrument``    instrument number
+159:144     reserved
+191:160     ``price``         reference price, must lie on the ladder
+255:192     reserved
+==========  ================  ==================================================
+
+The global settings body holds ``accept_orders`` in bit 128 and is reserved
+above. When ``accept_orders`` is 0, new orders are rejected with
+``RsnMarketClosed``. It is 1 after reset.
+
+Instrument, session and global definitions are config barriers. They
+complete with an admin acknowledgement and take effect at their sequence
+point. Trading state changes, reference prices, indicative requests and
+admin mass cancels are instrument messages.
+
+6 Processing Rules
+==================
+
+6.1 Ingress Checks
+------------------
+
+Ingress checks each gateway frame in the order listed below. The first
+failure decides the outcome.
+
+===  ================================================  ==========================  ==============
+No.  Check                                             Reason                      Report
+===  ================================================  ==========================  ==============
+1    Gateway type, zero flags and reserved fields,     ``RsnMalformed``            yes
+     ``tlast`` on beat 4
+2    Session below NumSessions                         ``RsnUnknownSession``       no, counted
+3    Timestamp not below the port's previous accepted  ``RsnTimeBackwards``        yes
+     timestamp
+4    Timestamp not more than ``RegFutureBound`` above  ``RsnFutureTimestamp``      yes
+     ``time_i``
+5    Session defined and enabled                       ``RsnSessionDisabled``      yes
+6    Session bound to this port                        ``RsnWrongPort``            yes
+7    Session sequence number equal to the expected     duplicate: dropped          no, counted
+     one                                               gap: ``RsnSeqGap``          yes
+8    Token available                                   ``RsnThrottled``            yes
+===  ================================================  ==========================  ==============
+
+A rejected frame does not advance the port's previous timestamp or the
+expected sequence number. An accepted message advances the expected number
+by one. An ingress reject is an ``RptRejected`` report to the frame's port
+with the frame's session, sequence number and timestamp and a zero body. It
+is neither sequenced nor journaled.
+
+A session-down frame disables the session, so its later frames are rejected
+with ``RsnSessionDisabled``. When the session has cancel-on-disconnect
+enabled, a mass cancel for all its instruments with ``session_seq`` 0 and the
+session-down frame's timestamp enters the port queue behind every frame the
+session sent before.
+
+When ``RegIdleBound`` is nonzero and a port that has received a frame or
+heartbeat then receives nothing for that many ns, cancel-on-disconnect runs
+for every session bound to the port.
+
+6.2 Sequencing
+--------------
+
+Each port has a queue of eight entries. The watermark of a port is the
+greater of its latest queued message or heartbeat timestamp and ``time_i``
+minus ``RegSkew``. The control port (index NumPorts) has watermark
+``time_i``. An entry below its port's watermark when it enters the queue is
+late. Its timestamp is raised to the watermark, its late flag is set and the
+late counter is incremented. Reports, feed events and the journal carry this
+effective timestamp.
+
+The smallest queue head by effective timestamp and rank is released once
+every port with an empty queue has a watermark strictly above its
+timestamp. For a timestamp t, the base port is t[5:0] reduced into
+[0, NumPorts] by repeated subtraction of NumPorts + 1, and the rank of input
+p is (p - base) modulo NumPorts + 1. The lower rank is released first.
+
+Each release takes the next global sequence number, which is 1 for the first
+message after reset. At most MaxInFlight messages are between release and
+retire. Setting ``accept_orders`` to 0 does not stop release.
+
+6.3 Front Checks
+----------------
+
+The front pipeline checks a new order in the order listed below. The first
+failure rejects the order with the reason given.
+
+===  ====================================================================  ========================
+No.  Check                                                                 Reason
+===  ====================================================================  ========================
+1    Instrument below NumInstruments and defined                           ``RsnBadInstrument``
+2    ``accept_orders`` set                                                 ``RsnMarketClosed``
+3    Permission to trade, and for market orders, icebergs and FOK          ``RsnPermission``
+4    Valid order type, time in force, self-trade mode, post-only           ``RsnBadField``
+     combination, quantity above 0, 0 < ``aux_qty`` <= quantity for
+     icebergs and minimum quantity
+5    Feature present in the build (iceberg, self-trade prevention)         ``RsnUnsupported``
+6    Price minus ``base_price`` an exact multiple of the tick size         ``RsnOffTick``
+7    Tick index at least 0 and below NumTicks                              ``RsnOutsideLadder``
+8    Quantity and ``aux_qty`` exact multiples of the lot size              ``RsnLotSize``
+9    Quantity in lots not above ``max_lots``                               ``RsnQtyLimit``
+10   Absolute price times quantity not above the notional limit            ``RsnNotional``
+11   Order slot available once the order is the oldest in flight           ``RsnPoolEmpty``
+===  ====================================================================  ========================
+
+Market orders carry no price and skip checks 6, 7 and 10. A cancel is
+checked for its instrument (check 1) only. A modify is also checked for its
+new price and quantity (checks 6 to 9, quantity above 0). A trading state
+change to call is unsupported without the auction feature, as is an
+indicative request. A field above its range in an admin message is
+``RsnBadField``.
+
+6.4 Trading States
+------------------
+
+The table below gives what each trading state allows. A message that the
+state forbids is rejected with ``RsnStateForbids``.
+
+==============  =================================  ========  ==================  ===========
+State           New order                          Cancel    Modify              Mass cancel
+==============  =================================  ========  ==================  ===========
+Closed          rejected                           allowed   rejected            allowed
+Pre-open        rests without matching, IOC, FOK   allowed   allowed, no match   allowed
+                and market rejected
+Call            rests without matching, the book   allowed   allowed, no match   allowed
+                may cross, IOC, FOK and market
+                rejected
+Continuous      matches                            allowed   allowed             allowed
+Halted          rejected                           allowed   rejected            allowed
+==============  =================================  ========  ==================  ===========
+
+A change from call to continuous runs the uncross first when the auction
+feature is present.
+
+6.5 Book Rules
+--------------
+
+A new order in the continuous state is processed as follows:
+
+1. With a nonzero band and a valid reference price, a limit price outside
+   the reference price plus or minus the band is rejected with
+   ``RsnPriceBand``. The reference price is taken at the order's first op.
+   A market order is limited to the band edge, or to the ladder end with no
+   band.
+2. A post-only order that would cross is rejected with ``RsnPostOnlyCross``.
+3. An FOK or minimum-quantity order counts the quantity it can reach, in
+   priority order up to its limit. If it is short, it is rejected with
+   ``RsnFokUnfilled`` or ``RsnMinQtyUnmet``.
+4. The order fills against the head of the best opposite level while that
+   level crosses its limit. A fill is for the smaller of the remaining and
+   the resting visible quantity, at the resting order's price.
+5. A day limit remainder rests at the tail of its level. An IOC remainder is
+   cancelled with ``RsnIocRemainder``, and a market remainder with
+   ``RsnBandRemainder`` when it stopped at the band edge and with
+   ``RsnMarketRemainder`` otherwise.
+
+A resting iceberg whose visible quantity is used up and which has hidden
+quantity left refills the smaller of its display size and its hidden
+quantity and moves to the tail of its level.
+
+When the head resting order is in the aggressor's self-trade group (both
+nonzero and equal), the aggressor's mode decides the outcome, as listed
+below.
+
+======================  ==========================================================
+Mode                    Outcome
+======================  ==========================================================
+none                    the orders trade
+cancel resting          the resting order is cancelled and matching continues
+cancel aggressor        the aggressor's remainder is cancelled
+cancel both             the resting order is cancelled, then the aggressor's
+                        remainder
+decrement               both are reduced by the smaller quantity, a resting order
+                        that reaches zero is cancelled, matching continues
+======================  ==========================================================
+
+Every cancel in the table carries ``RsnSelfTrade``. The FOK and
+minimum-quantity count follows the same mode. In cancel-resting mode,
+own-group orders are skipped and all other visible and hidden quantity is
+counted. In the other three modes, counting stops at the first own-group
+order. Ahead of it in its level only visible quantity is counted, and a
+level's hidden quantity is counted only when the whole level holds no
+own-group order.
+
+A cancel or modify names an order that must be in use
+(``RsnUnknownOrder``), have the same generation (``RsnStaleOrder``), the
+same instrument (``RsnWrongInstrument``) and the same session
+(``RsnForeignOrder``), checked in that order before any write.
+
+A modify at the same price that does not increase the quantity reduces the
+order in place and keeps its priority. A modify that changes the price or
+increases the quantity is checked for trading state, band and post-only
+against the current book first. If a check fails, the modify is rejected and
+the order stays as it was. Otherwise the order is removed and entered again
+at the new price with the new quantity, keeping its ID, and it can trade.
+
+A mass cancel removes one order per op and ends with a count of the
+cancelled orders. Orders cancelled by it carry ``RsnMassCancel``, or
+``RsnDisconnect`` for one generated by cancel-on-disconnect.
+
+The uncross price has the greatest executed volume, then the least
+imbalance, then the smallest distance to the reference price, and the lower
+tick on equal distance. Every occupied level in the crossed range and every
+tick in a gap between adjacent occupied levels is a candidate. Auction
+fills are at the uncross price.
+
+7 Outputs
+=========
+
+7.1 Reports
+-----------
+
+Reports are 32-byte frames laid out as follows.
+
+==========  =================  =====================================================
+Bits        Field              Content
+==========  =================  =====================================================
+7:0         ``report_type``    report type
+15:8        ``reason``         reason code, or liquidity flag of a fill
+31:16       ``session``        session the report is for
+63:32       ``session_seq``    sequence number of the request for the requester,
+                               0 for a resting order's owner
+127:64      ``timestamp``      effective timestamp of the message
+159:128     ``order_id``       exchange order ID, or 0
+191:160     ``price``          price
+223:192     ``quantity``       quantity of this event
+255:224     ``leaves``         quantity still open
+==========  =================  =====================================================
+
+The report types and the results that produce them are listed below.
+
+====================  =====  ============================================================
+Report                Value  Sent for
+====================  =====  ============================================================
+``RptAccepted``       81     a new order that rests, quantity 0
+``RptFill``           82     a fill, one report to each side, reason ``LiqAggressor`` (02),
+                             ``LiqPassive`` (01) or ``LiqAuction`` (03)
+``RptCancelled``      83     a cancelled order, quantity cancelled, leaves 0, with reason
+``RptModified``       84     a modify that reduced in place or rested at its new price
+``RptRejected``       85     a rejected message, with reason, order ID of the target or 0
+``RptMassDone``       86     the end of a mass cancel, quantity = orders cancelled, not
+                             sent for one generated by cancel-on-disconnect
+====================  =====  ============================================================
+
+Every report goes to the port the session is bound to. It is discarded and
+counted when the port has failed or the session is not bound.
+
+7.2 Feed Events
+---------------
+
+Feed events are 32-byte frames laid out as follows.
+
+==========  =================  =====================================================
+Bits        Field              Content
+==========  =================  =====================================================
+7:0         ``event_type``     event type
+15:8        ``flags``          bit 8 side of the resting order (1 sell), bit 9
+                               aggressor flag, others zero
+31:16       ``instrument``     instrument
+63:32       ``channel_seq``    sequence number on the instrument's channel
+127:64      ``timestamp``      effective timestamp of the message
+159:128     ``order_id``       order ID, the buy order for an auction trade
+191:160     ``price``          price
+223:192     ``quantity``       quantity
+255:224     ``aux``            depends on the event type
+==========  =================  =====================================================
+
+The event types are listed below.
+
+=========================  =====  ==========================  =======================================
+Event                      Value  Quantity                    ``aux``
+=========================  =====  ==========================  =======================================
+``FeedAdd``                01     visible quantity            0
+``FeedExecute``            02     fill quantity               resting visible quantity after the fill
+``FeedExecReplenish``      03     fill quantity               new visible quantity, the order moves
+                                                              to the tail
+``FeedDelete``             04     visible quantity removed    0
+``FeedReduce``             05     reduction                   new visible quantity
+``FeedState``              06     0                           new trading state
+``FeedIndicative``         07     indicative volume           imbalance
+``FeedAuctionTrade``       08     fill quantity               sell order ID
+=========================  =====  ==========================  =======================================
+
+Each channel's sequence number is 1 for its first event after reset and
+increases by one per event. An op emits at most one feed event, and a reduce
+by zero emits none.
+
+7.3 Journal
+-----------
+
+The journal is written into a ring at ``RegRingBase`` of ``RegRingSize``
+bytes (a power of two, at least 4 KB). The pointers are byte offsets into
+the ring. Records are written in retire order. For each message, a 32-byte
+input record comes first and a 16-byte result record follows for each op.
+The first byte of a record tells its kind: a message type for an input
+record, ``JrnResultTag`` (80) plus the result kind for a result record and
+``JrnHeaderTag`` (FF) for a header record.
+
+The input record is the sequenced frame (section 4.1) with the effective
+timestamp and the sequencer flags in bits [15:8], laid out as follows.
+
+==========  ==============  ============================================
+Bits        Field           Content
+==========  ==============  ============================================
+13:8        ``port``        input the message came from, NumPorts for
+                            the control port
+14          ``replayed``    1 when injected by replay
+15          ``late``        1 when the timestamp was raised
+==========  ==============  ============================================
+
+The result record is laid out as follows.
+
+==========  ====================  ============================================
+Bits        Field                 Content
+==========  ====================  ============================================
+7:0         ``tag``               80 plus the result kind
+15:8        ``reason``            reason code
+18:16       reserved
+19          ``aggressor_done``    the aggressor is fully filled
+20          ``side``              side of the subject order
+21          ``refill``            an iceberg refilled
+22          ``was_resting``       the subject order was resting
+23          ``last``              last result of the message
+31:24       reserved
+63:32       ``order_id``          subject order
+95:64       ``price``             price
+127:96      ``quantity``          quantity
+==========  ====================  ============================================
+
+The result kinds are listed below.
+
+==================  =====  =====================================================
+Kind                Value  Meaning
+==================  =====  =====================================================
+``ResNone``         0      no effect
+``ResPlace``        1      an order rests
+``ResFill``         2      one fill
+``ResCancel``       3      an order or remainder is cancelled
+``ResReduce``       4      an order is reduced in place
+``ResUnlink``       5      a modified order leaves its level
+``ResReject``       6      the message is rejected
+``ResState``        7      a trading state change
+``ResIndicative``   8      indicative price and volume
+``ResAuctionFill``  9      one auction fill
+``ResMassDone``     A      end of a mass cancel
+``ResAdminAck``     B      a config barrier is accepted
+``ResStep``         C      a pre-scan or auction step
+==================  =====  =====================================================
+
+The header record is laid out as follows.
+
+==========  ==================  ============================================
+Bits        Field               Content
+==========  ==================  ============================================
+7:0         ``tag``             FF
+63:8        ``record_count``    records written before this header
+127:64      reserved
+191:128     ``gseq``            sequence number of the next input record
+255:192     ``timestamp``       ``time_i`` when written
+==========  ==================  ============================================
+
+A header record is the first record of every 4 KB page, and the ring begins
+on a page. An input record that would start in the last 16-byte unit of a
+page is moved to the next page, and that unit is filled with the first half
+of a header record (tag FF). No record therefore crosses a page or the end
+of the ring.
+
+``RegWritePtr`` is where the next record goes and ``RegCommitPtr`` is the
+end of the last record whose write got OKAY. The writer stalls when a write
+would pass ``RegHostReadPtr``. After the retry limit, the sequencer stops
+releasing, the data stays held, ``RegStatus`` bit 1 is set and the
+journal-stopped interrupt is raised. Writing 1 to the retry-resume bit
+restarts the retries. A partial burst is written once the writer has
+received no record for 8 cycles.
+
+With durable output set, the outputs of each result leave only when the
+message's input record and that result's record are committed. Without it,
+outputs can leave before their records are committed, and after a reset the
+outputs past the commit pointer are in no journal.
+
+7.4 Replay
+----------
+
+With replay mode set, the gateway ports accept nothing. A start command reads
+the ring from ``RegReplayBegin`` to ``RegReplayEnd``, injects every input
+record after the sequencer with its journaled sequence number and timestamp,
+and compares every regenerated result record bit for bit with the journaled
+one. A difference stops replay, sets ``RegStatus`` bit 3 and raises the
+replay-divergence interrupt. Reports and feed events are suppressed unless
+the outputs-on bit is set, and channel sequence numbers advance in both
+cases. After replay, the sequencer continues from the last replayed sequence
+number plus one.
+
+8 Registers
+===========
+
+8.1 Register Map
+----------------
+
+The registers are listed below. Every register is 32 bits wide, and bits not
+named read as zero. Access types are RO (read only), RW (read and write),
+RW1C (write 1 to clear), WO (write only, reads as zero) and W1S (write 1,
+self-clearing).
+
+=======  ====================  ======  ===========  ==================================================
+Address  Register              Access  Reset        Content
+=======  ====================  ======  ===========  ==================================================
+0000     ``RegId``             RO      C0E1_0001    device identifier
+0004     ``RegStatus``         RO      0000_0000    bit 0 initialization done, bit 1 journal stopped,
+                                                    bit 2 replay active, bit 3 replay diverged,
+                                                    bit 4 mailbox full
+0008     ``RegIrqStatus``      RW1C    0000_0000    interrupt status (section 8.2)
+000C     ``RegIrqEnable``      RW      0000_0000    interrupt enable, same bits
+0010     ``RegSkew``           RW      0000_0000    skew window in ns, 0 to 10,000
+0014     ``RegFutureBound``    RW      000F_4240    future bound in ns (1,000,000)
+0018     ``RegIdleBound``      RW      0000_0000    port idle bound in ns, 0 off
+001C     ``RegPortTimeout``    RW      0001_0000    port output timeout in cycles (65,536)
+0020     ``RegRingBaseLow``    RW      0000_0000    ring base address bits [31:0]
+0024     ``RegRingBaseHigh``   RW      0000_0000    ring base address bits [63:32]
+0028     ``RegRingSize``       RW      0001_0000    ring size in bytes (65,536)
+002C     ``RegHostReadPtr``    RW      0000_0000    host read offset into the ring
+0030     ``RegWritePtr``       RO      0000_0000    engine write offset
+0034     ``RegCommitPtr``      RO      0000_0000    engine commit offset
+0038     ``RegJournalCtrl``    RW      0000_0004    bits [7:0] retry limit, bit 8 durable output,
+                                                    bit 9 retry resume (W1S)
+003C     ``RegReplayCtrl``     RW      0000_0000    bit 0 replay mode, bit 1 outputs on,
+                                                    bit 2 start (W1S)
+0040     ``RegReplayBegin``    RW      0000_0000    first ring offset to replay
+0044     ``RegReplayEnd``      RW      0000_0000    ring offset where replay ends
+0048     ``RegIndicative``     RW      0000_0000    indicative interval in cycles, 0 off
+004C     ``RegPortFailed``     RW1C    0000_0000    bit p set when port p has failed, writing 1
+                                                    returns the port to service
+0050     ``RegCodRequest``     WO      0000_0000    session number, queues a cancel-on-disconnect
+0060     ``RegMailboxCtrl``    RW      0000_0000    bit 0 doorbell (W1S), bit 1 full (RO)
+0080     ``RegMailboxData``    RW      undefined    eight words, word k at 0080 + 4k holds frame
+                                                    bits [32k+31:32k]
+0100     counters              RO      0000_0000    fourteen 64-bit counters (section 8.3)
+=======  ====================  ======  ===========  ==================================================
+
+The mailbox holds one frame. A doorbell queues the eight data words as one
+admin frame. A doorbell while the mailbox is full, or during the
+initialization walk, is refused with ``pslverr`` and the frame is not queued.
+
+When ``RegIndicative`` is nonzero, control queues one ``MsgIndicative`` at
+every interval for each instrument in call whose book has changed since its
+last indicative message. These messages share the control port with the
+mailbox, which has priority.
+
+8.2 Interrupts
+--------------
+
+The interrupt causes are listed below. ``irq_o`` is high while any bit is set
+in both ``RegIrqStatus`` and ``RegIrqEnable``.
+
+===  ======================  ===============================================
+Bit  Cause                   Set when
+===  ======================  ===============================================
+0    ``init_done``           the initialization walk ends
+1    ``journal_stopped``     the journal writer stops after its retry limit
+2    ``port_failed``         a port is failed by the output timeout
+3    ``replay_divergence``   a replayed result differs from the journal
+===  ======================  ===============================================
+
+8.3 Counters
+------------
+
+Counter i has its low word at 0100 + 8i and its high word at 0104 + 8i.
+Reading the low word takes a snapshot of the high word of the same counter,
+which the next high-word read returns. A low-word read of another counter
+replaces the snapshot. The counters are listed below.
+
+===  ======================  ===============================================
+i    Counter                 Counts
+===  ======================  ===============================================
+0    ``ingress_accept``      frames accepted by ingress
+1    ``ingress_reject``      frames rejected by ingress
+2    ``ingress_duplicate``   duplicates dropped
+3    ``ingress_throttled``   frames rejected by a token bucket
+4    ``heartbeat``           heartbeats received
+5    ``late_frame``          entries raised to the watermark
+6    ``release_msg``         messages released
+7    ``front_reject``        messages rejected in the front pipeline
+8    ``fill``                fills
+9    ``retire_msg``          messages retired
+10   ``report_drop``         reports discarded for a failed or unbound port
+11   ``feed_event``          feed events sent
+12   ``journal_retry``       journal bursts retried
+13   ``replay_mismatch``     replayed results that differ from the journal
+===  ======================  ===============================================
+
+9 Reason Codes
+==============
+
+The reason codes are listed below. They appear in the reason byte of reports
+and result records.
+
+=========================  =====  =========  ============================================
+Reason                     Value  Source     Meaning
+=========================  =====  =========  ============================================
+``RsnNone``                00     any        no reason
+``RsnMalformed``           01     ingress    bad type, flags, reserved field or tlast
+``RsnUnknownSession``      02     ingress    session out of range (counted only)
+``RsnSessionDisabled``     03     ingress    session not defined or disabled
+``RsnWrongPort``           04     ingress    session bound to another port
+``RsnSeqGap``              05     ingress    session sequence number too high
+``RsnThrottled``           06     ingress    no token left
+``RsnTimeBackwards``       07     ingress    timestamp below the port's previous one
+``RsnFutureTimestamp``     08     ingress    timestamp beyond the future bound
+``RsnBadInstrument``       10     front      instrument out of range or undefined
+``RsnOffTick``             11     front      price not on a tick
+``RsnOutsideLadder``       12     front      price outside the ladder window
+``RsnLotSize``             13     front      quantity not a lot multiple
+``RsnQtyLimit``            14     front      quantity above the instrument limit
+``RsnNotional``            15     front      notional above the session limit
+``RsnPermission``          16     front      session lacks the permission
+``RsnUnsupported``         17     front      feature removed from the build
+``RsnBadField``            18     front      invalid field or combination
+``RsnPoolEmpty``           19     front      no order slot available
+``RsnMarketClosed``        1A     front      ``accept_orders`` is 0
+``RsnStateForbids``        20     book       trading state forbids the message
+``RsnPriceBand``           21     book       price outside the band
+``RsnFokUnfilled``         22     book       FOK cannot fill in full
+``RsnPostOnlyCross``       23     book       post-only order would cross
+``RsnMinQtyUnmet``         24     book       minimum quantity not available
+``RsnUnknownOrder``        25     book       order ID not in use
+``RsnStaleOrder``          26     book       generation differs
+``RsnForeignOrder``        27     book       order of another session
+``RsnWrongInstrument``     28     book       order on another instrument
+``RsnNoLiquidity``         29     book       nothing to match
+``RsnRequested``           40     cancel     cancel requested
+``RsnIocRemainder``        41     cancel     IOC remainder
+``RsnMarketRemainder``     42     cancel     market order remainder
+``RsnSelfTrade``           43     cancel     self-trade prevention
+``RsnMassCancel``          44     cancel     mass cancel
+``RsnDisconnect``          45     cancel     cancel-on-disconnect
+``RsnBandRemainder``       46     cancel     market remainder stopped at the band edge
+=========================  =====  =========  ============================================
+
+10 Meeting Points
+=================
+
+The table below gives the outcome wherever two requests can meet on one
+order, address or resource.
+
+============================================  ==================================================================
+Requests                                      Outcome
+============================================  ==================================================================
+A cancel and a fill of one order in flight    both are ops on one instrument and run in sequence order; a
+                                              cancel after a full fill is ``RsnUnknownOrder`` or
+                                              ``RsnStaleOrder``
+A cancel or modify naming the wrong           ``RsnWrongInstrument`` and nothing is written
+instrument for a live order
+Two messages on one instrument                run strictly in sequence order, the later one sees every write
+                                              of the earlier one
+A halt between two messages on one            the earlier message runs entirely before the halt, the later one
+instrument                                    sees the halted state
+A mass cancel and messages in flight          the mass cancel runs after every older message has finished, and
+                                              no younger message starts before it ends
+A config barrier and younger messages         younger messages wait in the front until the barrier retires
+Equal effective timestamps on two inputs      the lower rank for that timestamp is released first
+A frame and the idle bound of its port        a frame below the watermark is sequenced at the watermark
+A session-down frame and frames of that       every frame accepted before it is sequenced before its mass
+session                                       cancel, later frames are rejected
+Slot allocation and slot return in one        independent, a slot returned in a cycle can be handed out at the
+cycle                                         earliest in the next one
+Two reports for one port                      sent in retire order, and ingress rejects take turns with retire
+                                              traffic round-robin
+Hardware set and APB clear of one interrupt   the set wins
+status bit in one cycle
+A counter increment and an APB access         counters are read-only, the increment is counted
+Mailbox doorbell while full                   refused with ``pslverr``, frame not queued
+Indicative message and mailbox frame          the mailbox frame enters the control port first
+Host read pointer and engine write pointer    the engine never writes past the host read pointer, and a new
+                                              read pointer takes effect in the next cycle
+Replay and gateway traffic                    gateway ports accept nothing in replay mode
+============================================  ==================================================================
+
+11 Reset
+========
+
+There is one reset domain, so every unit is reset together. While ``rst_ni``
+is low and during the initialization walk that follows, no gateway port
+accepts a beat (``tready`` low), every ``tvalid`` is low, the AXI master
+starts no transfer and the mailbox doorbell is refused. The walk takes
+max(2 x NumInstruments, NumSessions, NumOrders) cycles, which is 65,536 at
+the default build. It clears the occupancy bitmaps, the session tables, the
+instrument valid bits and the in-use flag and generation of every order row.
+
+APB reads and writes are served from the first cycle after ``rst_ni`` rises,
+with the reset values of section 8.1. ``RegStatus`` bit 0 and the
+``init_done`` interrupt status bit are set when the walk ends, and the
+gateway ports accept frames from the next cycle. The first message released
+after reset has global sequence number 1, every channel sequence number
+restarts at 1, every session is undefined and every instrument is
+undefined. Messages in flight at reset are lost, and the host restores the
+state by replay.
