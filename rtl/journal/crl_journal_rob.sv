@@ -256,7 +256,7 @@ module crl_journal_rob #(
 `ifndef SYNTHESIS
   a_write_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rob_valid_i |-> rob_entry_i.rob_index < RobW'(Entries));
+    rob_valid_i |-> 32'(rob_entry_i.rob_index) < Entries);
 
   a_write_free_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -268,7 +268,7 @@ module crl_journal_rob #(
 
   a_result_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    result_valid_i |-> result_i.rob_index < RobW'(Entries));
+    result_valid_i |-> 32'(result_i.rob_index) < Entries);
 
   a_result_after_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -3,13 +3,21 @@
 // Unit testbench of the reorder buffer and journal writer
 // ============================================================================
 
-module tb_crl_journal;
+module tb_crl_journal #(
+    parameter int unsigned MaxInFlight = crl_pkg::CfgDefault.MaxInFlight
+);
 
   import crl_pkg::*;
 
-  localparam crl_cfg_t Cfg = CfgDefault;
+  function automatic crl_cfg_t unit_cfg();
+    crl_cfg_t cfg;
+    cfg             = CfgDefault;
+    cfg.MaxInFlight = MaxInFlight;
+    return cfg;
+  endfunction
+
+  localparam crl_cfg_t Cfg = unit_cfg();
   localparam int unsigned Entries = Cfg.MaxInFlight;
-  localparam int unsigned FrontLatency = 10;
   localparam int unsigned OpLatency = 8;
   localparam int unsigned ParkOps = 2;
   localparam int unsigned UnitBytes = 16;
@@ -17,8 +25,9 @@ module tb_crl_journal;
   localparam int unsigned PageUnits = PageBytes / UnitBytes;
   localparam int unsigned InputUnits = 2;
   localparam int unsigned WatchdogCycles = 3_000_000;
-  localparam int unsigned FlushBound = 40;
+  localparam int unsigned FlushBound = 34;
   localparam int unsigned ReadsPerCycle = 4;
+  localparam int unsigned ResetRounds = 2;
 
   // Writer margins as specified: it may stop with up to 64 bytes free and
   // must never fill the last 16 bytes.
@@ -51,6 +60,7 @@ module tb_crl_journal;
   string              test_name = "journal_random";
   int unsigned        seed = 1;
   int unsigned        messages = 3000;
+  int unsigned        front_latency = 10;
   int unsigned        release_pct = 60;
   int unsigned        front_pct = 30;
   int unsigned        long_pct = 10;
@@ -102,6 +112,9 @@ module tb_crl_journal;
         b_stall    = 0;
         error_rate = 0;
         ready_pct  = 100;
+      end
+      "journal_reset": begin
+        front_latency = 1;
       end
       "journal_page_boundary": begin
         ring_base = 64'h0000_0001_FFFF_F000;
@@ -335,7 +348,7 @@ module tb_crl_journal;
 
     retire_queue.push_back(message);
     front_queue.push_back(message);
-    front_due.push_back(cycle + FrontLatency);
+    front_due.push_back(cycle + front_latency);
     next_gseq  = next_gseq + 1;
     next_index = (next_index == RobW'(Entries - 1)) ? '0 : next_index + 1'b1;
     released++;
@@ -673,6 +686,33 @@ module tb_crl_journal;
   // --------------------------------------------------------------------------
 
   int unsigned retries_at_force;
+  int unsigned lost = 0;
+  int unsigned resets_seen = 0;
+
+  // Everything in flight is gone after a reset, and the ring starts again at
+  // offset 0 with gseq 1.
+  function automatic void reset_models();
+    lost += in_flight;
+    in_flight = 0;
+    resets_seen++;
+    retire_queue.delete();
+    front_queue.delete();
+    front_due.delete();
+    active.delete();
+    op_queue.delete();
+    ring_queue.delete();
+    durable_queue.delete();
+    committed_all   = 1'b1;
+    next_gseq       = 64'd1;
+    next_index      = '0;
+    expected_head   = '0;
+    beat_index      = 0;
+    expected_units  = '0;
+    read_pos        = '0;
+    record_count    = '0;
+    last_input_gseq = '0;
+    units_parsed    = '0;
+  endfunction
   int unsigned stopped_cycles = 0;
 
   always @(posedge clk) begin
@@ -692,6 +732,20 @@ module tb_crl_journal;
     ready = 1'b1;
 
     unique case (test_name)
+      "journal_reset": begin
+        // Resets land in mid-traffic; the unit is ready again in the first
+        // cycle after each one, so the first entry write follows at once.
+        for (int round = 1; round <= ResetRounds; round++) begin
+          wait (released >= round * messages / (ResetRounds + 1));
+          repeat ($urandom_range(40)) @(negedge clk);
+          rst_n = 1'b0;
+          ready = 1'b0;
+          reset_models();
+          repeat (3) @(negedge clk);
+          rst_n = 1'b1;
+          ready = 1'b1;
+        end
+      end
       "journal_retry_limit": begin
         wait (released >= messages / 3);
         @(negedge clk);
@@ -730,7 +784,7 @@ module tb_crl_journal;
       default: ;
     endcase
 
-    wait (released == messages && retired == messages && ring_queue.size() == 0);
+    wait (released == messages && retired + lost == messages && ring_queue.size() == 0);
     repeat (10) @(negedge clk);
     if (commit_units != units_parsed) begin
       fail($sformatf("final commit_units %0d, %0d units read", commit_units, units_parsed));
@@ -739,8 +793,8 @@ module tb_crl_journal;
       fail($sformatf(
            "final pointers: read 0x%0h commit 0x%0h write 0x%0h", read_pos, commit_ptr, write_ptr));
     end
-    if (retire_events != messages) begin
-      fail($sformatf("%0d retire_msg events for %0d messages", retire_events, messages));
+    if (retire_events != retired) begin
+      fail($sformatf("%0d retire_msg events for %0d messages", retire_events, retired));
     end
     if (host_protocol_errors != 0) begin
       fail($sformatf("%0d AXI protocol errors", host_protocol_errors));
@@ -779,6 +833,11 @@ module tb_crl_journal;
       "journal_page_boundary": begin
         if (pads == 0 || wraps < 2 || headers < 2 * (ring_size / PageBytes)) begin
           fail($sformatf("pads %0d, wraps %0d, headers %0d", pads, wraps, headers));
+        end
+      end
+      "journal_reset": begin
+        if (lost == 0 || resets_seen != ResetRounds) begin
+          fail($sformatf("%0d resets with %0d messages lost", resets_seen, lost));
         end
       end
       "journal_long_message": begin
