@@ -824,9 +824,9 @@ order, address or resource.
 ============================================  ==================================================================
 Requests                                      Outcome
 ============================================  ==================================================================
-A cancel and a fill of one order in flight    both are ops on one instrument and run in sequence order; a
-                                              cancel after a full fill is ``RsnUnknownOrder`` or
-                                              ``RsnStaleOrder``
+A cancel and a fill of one order in flight    both are ops on one instrument and run in sequence order, and
+                                              a cancel after a full fill is rejected with
+                                              ``RsnUnknownOrder`` or ``RsnStaleOrder``
 A cancel or modify naming the wrong           ``RsnWrongInstrument`` and nothing is written
 instrument for a live order
 Two messages on one instrument                run strictly in sequence order, the later one sees every write
