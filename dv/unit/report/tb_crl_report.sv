@@ -1,0 +1,955 @@
+// ============================================================================
+// tb_crl_report.sv
+// Retire-driven test of the report and feed formatter
+// ============================================================================
+
+module tb_crl_report;
+
+  import crl_pkg::*;
+
+  function automatic crl_cfg_t test_cfg();
+    crl_cfg_t cfg;
+    cfg = CfgSmall;
+    cfg.NumPorts = 4;
+    cfg.NumSessions = 32;
+    cfg.NumInstruments = 16;
+    return cfg;
+  endfunction
+
+  localparam crl_cfg_t Cfg = test_cfg();
+
+  localparam int unsigned NumPorts = Cfg.NumPorts;
+  localparam int unsigned NumSessions = Cfg.NumSessions;
+  localparam int unsigned NumInstruments = Cfg.NumInstruments;
+  localparam int unsigned NumChannels = 256;
+  localparam int unsigned WatchdogCycles = 2_000_000;
+  localparam int unsigned DefinedSessions = 24;
+  localparam int unsigned DisabledSessions = 4;
+  localparam int unsigned SlowPort = 0;
+  localparam int unsigned SlowTimeout = 1000;
+  localparam int unsigned SlowReportInterval = 120;
+  localparam int unsigned Fills = 64;
+
+  // ----------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // ----------------------------------------------------------------------------
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned cycle = 0;
+  int unsigned errors = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $fatal(1, "tb_crl_report: watchdog expired at cycle %0d", cycle);
+    end
+  end
+
+  logic                            ready;
+  logic                            init_done;
+  crl_settings_t                   settings;
+  logic                            retire_valid;
+  logic                            retire_ready;
+  crl_retire_t                     retire;
+  logic                            reject_valid;
+  logic                            reject_ready;
+  crl_port_report_t                reject;
+  logic             [        31:0] commit_units;
+  logic                            suppress;
+  crl_axis_req_t    [NumPorts-1:0] tx_req;
+  crl_axis_rsp_t    [NumPorts-1:0] tx_rsp;
+  crl_axis_req_t                   feed_req;
+  crl_axis_rsp_t                   feed_rsp;
+  logic             [NumPorts-1:0] port_failed;
+  logic             [NumPorts-1:0] port_fail_clear;
+  crl_events_t                     events;
+
+  crl_report #(
+      .Cfg       (Cfg),
+      .axis_req_t(crl_axis_req_t),
+      .axis_rsp_t(crl_axis_rsp_t)
+  ) u_dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .ready_i          (ready),
+      .init_done_o      (init_done),
+      .settings_i       (settings),
+      .retire_valid_i   (retire_valid),
+      .retire_ready_o   (retire_ready),
+      .retire_i         (retire),
+      .reject_valid_i   (reject_valid),
+      .reject_ready_o   (reject_ready),
+      .reject_i         (reject),
+      .commit_units_i   (commit_units),
+      .suppress_i       (suppress),
+      .tx_req_o         (tx_req),
+      .tx_rsp_i         (tx_rsp),
+      .feed_req_o       (feed_req),
+      .feed_rsp_i       (feed_rsp),
+      .port_failed_o    (port_failed),
+      .port_fail_clear_i(port_fail_clear),
+      .events_o         (events)
+  );
+
+  // ----------------------------------------------------------------------------
+  // Reference model
+  // ----------------------------------------------------------------------------
+
+  typedef struct {
+    crl_report_t report;
+    int unsigned record_units;
+  } port_expect_t;
+
+  typedef struct {
+    crl_feed_t   event_data;
+    logic [7:0]  channel;
+    int unsigned record_units;
+  } feed_expect_t;
+
+  logic               model_bound           [   NumSessions];
+  int unsigned        model_port            [   NumSessions];
+  logic         [7:0] model_channel         [NumInstruments];
+  int unsigned        model_sequence        [   NumChannels];
+  port_expect_t       expect_retire         [      NumPorts] [$];
+  crl_report_t        expect_reject         [      NumPorts] [$];
+  feed_expect_t       expect_feed           [             $];
+  int unsigned        expected_reports      [      NumPorts];
+  int unsigned        expected_feed = 0;
+  logic               model_suppress = 1'b0;
+
+  function automatic void model_reset();
+    for (int session = 0; session < NumSessions; session++) begin
+      model_bound[session] = 1'b0;
+      model_port[session]  = 0;
+    end
+    for (int instrument = 0; instrument < NumInstruments; instrument++) begin
+      model_channel[instrument] = '0;
+    end
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      model_sequence[channel] = 0;
+    end
+  endfunction
+
+  function automatic void expect_report(crl_report_t report, int unsigned record_units);
+    int unsigned session;
+    session = report.session;
+    if (model_suppress || session >= NumSessions || !model_bound[session]) return;
+    expect_retire[model_port[session]].push_back('{report: report, record_units: record_units});
+    expected_reports[model_port[session]]++;
+  endfunction
+
+  function automatic crl_report_t new_report(crl_retire_t beat, logic [7:0] kind,
+                                             logic [15:0] session, logic [31:0] session_seq);
+    crl_report_t report;
+    report             = '0;
+    report.report_type = kind;
+    report.reason      = beat.result.reason;
+    report.session     = session;
+    report.session_seq = session_seq;
+    report.timestamp   = beat.frame.timestamp;
+    report.body.price  = beat.result.price;
+    return report;
+  endfunction
+
+  // Section 6 of the behavioral contract, one result kind at a time
+  function automatic void model_beat(crl_retire_t beat);
+    crl_result_t              result;
+    crl_seq_flags_t           seq_flags;
+    logic                     from_control;
+    logic              [15:0] requester;
+    logic              [31:0] request_seq;
+    logic              [31:0] owner_seq;
+    crl_report_t              report;
+    crl_report_t              other;
+    crl_feed_t                feed;
+    logic                     has_feed;
+    crl_body_session_t        session_body;
+    crl_body_inst_t           inst_body;
+
+    result = beat.result;
+    seq_flags = crl_seq_flags_t'(beat.frame.header.flags);
+    from_control = (seq_flags.port == PortW'(NumPorts));
+    requester = beat.frame.header.session;
+    request_seq = from_control ? 32'd0 : beat.frame.header.session_seq;
+    owner_seq    = (!from_control && 16'(result.order_session) == requester) ?
+        beat.frame.header.session_seq : 32'd0;
+
+    // Definitions take effect for every later beat
+    if (beat.first && result.kind == ResAdminAck) begin
+      if (beat.frame.header.msg_type == MsgSessionDefine) begin
+        session_body = crl_body_session_t'(beat.frame.body);
+        if (session_body.session < NumSessions) begin
+          model_bound[session_body.session] = session_body.enable && (session_body.port < NumPorts);
+          model_port[session_body.session] = session_body.port;
+        end
+      end
+      if (beat.frame.header.msg_type == MsgInstDefine) begin
+        inst_body = crl_body_inst_t'(beat.frame.body);
+        if (inst_body.instrument < NumInstruments) begin
+          model_channel[inst_body.instrument] = inst_body.channel;
+        end
+      end
+    end
+
+    has_feed                 = 1'b0;
+    feed                     = '0;
+    feed.instrument          = 16'(result.instrument);
+    feed.timestamp           = beat.frame.timestamp;
+    feed.order_id            = result.order_id;
+    feed.price               = result.price;
+    feed.flags[FeedFlagSide] = result.flags.side;
+
+    case (result.kind)
+      ResPlace: begin
+        report = new_report(
+            beat,
+            (beat.frame.header.msg_type == MsgModify) ? RptModified : RptAccepted,
+            16'(result.order_session),
+            owner_seq
+        );
+        report.body.order_id = result.order_id;
+        report.body.leaves = result.leaves;
+        expect_report(report, beat.journal_units);
+        has_feed        = 1'b1;
+        feed.event_type = FeedAdd;
+        feed.quantity   = result.display;
+      end
+      ResFill: begin
+        report               = new_report(beat, RptFill, 16'(result.contra_session), request_seq);
+        report.reason        = LiqAggressor;
+        report.body.order_id = result.contra_id;
+        report.body.quantity = result.quantity;
+        report.body.leaves   = result.contra_leaves;
+        expect_report(report, beat.journal_units);
+        other               = new_report(beat, RptFill, 16'(result.order_session), 32'd0);
+        other.reason        = LiqPassive;
+        other.body.order_id = result.order_id;
+        other.body.quantity = result.quantity;
+        other.body.leaves   = result.leaves;
+        expect_report(other, beat.journal_units);
+        has_feed                      = 1'b1;
+        feed.event_type               = result.flags.refill ? FeedExecReplenish : FeedExecute;
+        feed.quantity                 = result.quantity;
+        feed.aux                      = result.display;
+        feed.flags[FeedFlagAggressor] = !result.flags.side;
+      end
+      ResCancel: begin
+        report = new_report(beat, RptCancelled, 16'(result.order_session), owner_seq);
+        report.body.order_id = result.order_id;
+        report.body.quantity = result.quantity;
+        expect_report(report, beat.journal_units);
+        has_feed        = result.flags.was_resting;
+        feed.event_type = FeedDelete;
+        feed.quantity   = result.display;
+      end
+      ResReduce: begin
+        report = new_report(beat, RptModified, 16'(result.order_session), owner_seq);
+        report.body.order_id = result.order_id;
+        report.body.quantity = result.quantity;
+        report.body.leaves = result.leaves;
+        expect_report(report, beat.journal_units);
+        has_feed        = (result.quantity != 0);
+        feed.event_type = FeedReduce;
+        feed.quantity   = result.quantity;
+        feed.aux        = result.display;
+      end
+      ResUnlink: begin
+        has_feed        = 1'b1;
+        feed.event_type = FeedDelete;
+        feed.quantity   = result.display;
+      end
+      ResReject: begin
+        if (!from_control) begin
+          report               = new_report(beat, RptRejected, requester, request_seq);
+          report.body          = '0;
+          report.body.order_id = result.order_id;
+          expect_report(report, beat.journal_units);
+        end
+      end
+      ResState: begin
+        has_feed        = 1'b1;
+        feed.event_type = FeedState;
+        feed.order_id   = '0;
+        feed.price      = '0;
+        feed.flags      = '0;
+        feed.aux        = 32'(result.state);
+      end
+      ResIndicative: begin
+        has_feed        = 1'b1;
+        feed.event_type = FeedIndicative;
+        feed.order_id   = '0;
+        feed.flags      = '0;
+        feed.quantity   = result.quantity;
+        feed.aux        = result.leaves;
+      end
+      ResAuctionFill: begin
+        report               = new_report(beat, RptFill, 16'(result.order_session), 32'd0);
+        report.reason        = LiqAuction;
+        report.body.order_id = result.order_id;
+        report.body.quantity = result.quantity;
+        report.body.leaves   = result.leaves;
+        expect_report(report, beat.journal_units);
+        other               = new_report(beat, RptFill, 16'(result.contra_session), 32'd0);
+        other.reason        = LiqAuction;
+        other.body.order_id = result.contra_id;
+        other.body.quantity = result.quantity;
+        other.body.leaves   = result.contra_leaves;
+        expect_report(other, beat.journal_units);
+        has_feed        = 1'b1;
+        feed.event_type = FeedAuctionTrade;
+        feed.flags      = '0;
+        feed.order_id   = (result.flags.side == SideBuy) ? result.order_id : result.contra_id;
+        feed.aux        = (result.flags.side == SideBuy) ? result.contra_id : result.order_id;
+        feed.quantity   = result.quantity;
+      end
+      ResMassDone: begin
+        if (!from_control && beat.frame.header.session_seq != 0) begin
+          report               = new_report(beat, RptMassDone, requester, request_seq);
+          report.body          = '0;
+          report.body.quantity = result.quantity;
+          expect_report(report, beat.journal_units);
+        end
+      end
+      default: begin
+      end
+    endcase
+
+    if (has_feed) begin
+      logic [7:0] channel;
+      channel = model_channel[result.instrument];
+      model_sequence[channel]++;
+      feed.channel_seq = model_sequence[channel];
+      if (!model_suppress) begin
+        expect_feed.push_back('{event_data: feed, channel: channel,
+                              record_units: beat.journal_units});
+        expected_feed++;
+      end
+    end
+  endfunction
+
+  // ----------------------------------------------------------------------------
+  // Stimulus
+  // ----------------------------------------------------------------------------
+
+  int unsigned journal_units = 0;
+  int unsigned retire_gap_percent = 30;
+  int unsigned reject_percent = 0;
+  int unsigned tready_percent            [NumPorts];
+  int unsigned feed_tready_percent = 100;
+  logic        slow_mode = 1'b0;
+  int unsigned accepted_beats = 0;
+  int unsigned handshake_cycle = 0;
+
+  function automatic crl_retire_t define_session(int unsigned session, int unsigned port,
+                                                 logic enable);
+    crl_retire_t       beat;
+    crl_body_session_t body;
+    beat                       = '0;
+    body                       = '0;
+    body.session               = 16'(session);
+    body.port                  = 6'(port);
+    body.enable                = enable;
+    beat.frame.header.msg_type = MsgSessionDefine;
+    beat.frame.header.flags    = 8'(NumPorts);
+    beat.frame.body            = body;
+    beat.result.kind           = ResAdminAck;
+    beat.first                 = 1'b1;
+    beat.last                  = 1'b1;
+    return beat;
+  endfunction
+
+  function automatic crl_retire_t define_instrument(int unsigned instrument, int unsigned channel);
+    crl_retire_t    beat;
+    crl_body_inst_t body;
+    beat                       = '0;
+    body                       = '0;
+    body.instrument            = 16'(instrument);
+    body.channel               = 8'(channel);
+    body.enable                = 1'b1;
+    beat.frame.header.msg_type = MsgInstDefine;
+    beat.frame.header.flags    = 8'(NumPorts);
+    beat.frame.body            = body;
+    beat.result.kind           = ResAdminAck;
+    beat.first                 = 1'b1;
+    beat.last                  = 1'b1;
+    return beat;
+  endfunction
+
+  function automatic logic [11:0] random_session();
+    return 12'($urandom_range(0, NumSessions + 3));
+  endfunction
+
+  function automatic crl_retire_t random_beat();
+    crl_retire_t beat;
+    crl_res_kind_e kinds[11] = '{
+        ResPlace,
+        ResFill,
+        ResCancel,
+        ResReduce,
+        ResUnlink,
+        ResReject,
+        ResState,
+        ResIndicative,
+        ResAuctionFill,
+        ResMassDone,
+        ResStep
+    };
+    crl_msg_type_e types[5] = '{MsgNewOrder, MsgCancel, MsgModify, MsgMassCancel, MsgTradingState};
+    crl_seq_flags_t flags;
+    beat = '0;
+    flags = '0;
+    flags.port = 6'(($urandom_range(0, 9) == 0) ? NumPorts : $urandom_range(0, NumPorts - 1));
+    flags.late = 1'($urandom);
+    beat.gseq = {$urandom, $urandom};
+    beat.frame.header.msg_type = types[$urandom_range(0, 4)];
+    beat.frame.header.flags = flags;
+    beat.frame.header.session = 16'(random_session());
+    beat.frame.header.session_seq = ($urandom_range(0, 7) == 0) ? 32'd0 : $urandom;
+    beat.frame.timestamp = {$urandom, $urandom};
+    beat.frame.body = {$urandom, $urandom, $urandom, $urandom};
+    beat.result.kind = kinds[$urandom_range(0, 10)];
+    beat.result.reason = 8'($urandom);
+    beat.result.flags = 8'($urandom);
+    beat.result.instrument = 10'($urandom_range(0, NumInstruments - 1));
+    beat.result.order_id = $urandom;
+    beat.result.order_session = ($urandom_range(0, 3) == 0) ? 12'(beat.frame.header.session) :
+        random_session();
+    beat.result.contra_id = $urandom;
+    beat.result.contra_session = ($urandom_range(0, 1) == 0) ? 12'(beat.frame.header.session) :
+        random_session();
+    beat.result.price = $urandom;
+    beat.result.quantity = ($urandom_range(0, 5) == 0) ? 32'd0 : $urandom;
+    beat.result.leaves = $urandom;
+    beat.result.contra_leaves = $urandom;
+    beat.result.display = $urandom;
+    beat.result.state = crl_trade_state_e'($urandom_range(0, 4));
+    beat.result.pool_op = crl_pool_op_e'($urandom_range(0, 3));
+    beat.first = 1'($urandom);
+    beat.last = 1'($urandom);
+    return beat;
+  endfunction
+
+  function automatic crl_retire_t fill_beat(int unsigned aggressor, int unsigned resting,
+                                            int unsigned instrument);
+    crl_retire_t beat;
+    beat                       = random_beat();
+    beat.frame.header.flags    = 8'(0);
+    beat.frame.header.msg_type = MsgNewOrder;
+    beat.frame.header.session  = 16'(aggressor);
+    beat.result.kind           = ResFill;
+    beat.result.contra_session = 12'(aggressor);
+    beat.result.order_session  = 12'(resting);
+    beat.result.instrument     = 10'(instrument);
+    return beat;
+  endfunction
+
+  // Drives one retire beat, then hands it to the model at the handshake. Stimulus
+  // changes just after a falling edge and ready is sampled once it has settled.
+  task automatic send_beat(crl_retire_t beat);
+    while (retire_gap_percent != 0 && $urandom_range(
+        0, 99
+    ) < retire_gap_percent) begin
+      @(negedge clk);
+    end
+    journal_units += 1 + $urandom_range(0, 2);
+    beat.journal_units = journal_units;
+    retire_valid = 1'b1;
+    retire = beat;
+    #1;
+    while (!retire_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    handshake_cycle = cycle;
+    model_beat(beat);
+    accepted_beats++;
+    @(negedge clk);
+    retire_valid = 1'b0;
+    retire = '0;
+  endtask
+
+  // Ingress rejects, running beside the retire stream
+  int unsigned rejects_sent = 0;
+  int unsigned rejects_wanted = 0;
+
+  initial begin
+    reject_valid = 1'b0;
+    reject = '0;
+    wait (rst_n && init_done && ready);
+    forever begin
+      @(negedge clk);
+      if (rejects_sent < rejects_wanted && $urandom_range(0, 99) < reject_percent) begin
+        crl_port_report_t item;
+        item = '0;
+        item.port = 6'($urandom_range(0, NumPorts - 1));
+        item.report = {
+          $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+        };
+        item.report.report_type = RptRejected;
+        reject_valid = 1'b1;
+        reject = item;
+        #1;
+        while (!reject_ready) begin
+          @(negedge clk);
+          #1;
+        end
+        expect_reject[item.port].push_back(item.report);
+        expected_reports[item.port]++;
+        rejects_sent++;
+        @(negedge clk);
+        reject_valid = 1'b0;
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Output monitors
+  // ----------------------------------------------------------------------------
+
+  int unsigned                received_reports            [NumPorts];
+  int unsigned                received_feed = 0;
+  int unsigned                drop_events = 0;
+  int unsigned                feed_events = 0;
+  int unsigned                first_port_beat_cycle = 0;
+  logic                       first_port_beat_seen = 1'b0;
+  int unsigned                feed_first_cycle = 0;
+  int unsigned                feed_last_cycle = 0;
+  int unsigned                slow_first_valid_cycle = 0;
+  logic                       slow_seen_valid = 1'b0;
+  int unsigned                slow_fail_cycle = 0;
+
+  logic        [NumPorts-1:0] tx_valid;
+
+  always_comb begin
+    for (int port = 0; port < NumPorts; port++) tx_valid[port] = tx_req[port].tvalid;
+  end
+
+  always @(negedge clk) begin
+    #2;
+    if (rst_n) begin
+      drop_events <= drop_events + 32'(events.report_drop);
+      feed_events <= feed_events + 32'(events.feed_event);
+      if (port_failed[SlowPort] && slow_fail_cycle == 0) slow_fail_cycle <= cycle;
+      if (tx_req[SlowPort].tvalid && !slow_seen_valid) begin
+        slow_seen_valid        <= 1'b1;
+        slow_first_valid_cycle <= cycle;
+      end
+      if (!ready) begin
+        if (feed_req.tvalid || tx_valid != '0) begin
+          $error("output valid before ready");
+          errors++;
+        end
+      end
+    end
+  end
+
+  for (genvar port = 0; port < NumPorts; port++) begin : gen_monitor
+    logic [63:0] beats[4];
+    int unsigned beat_index = 0;
+    int unsigned commit_at_first = 0;
+
+    always @(negedge clk) begin
+      #2;
+      if (rst_n && tx_req[port].tvalid && tx_rsp[port].tready) begin
+        if (beat_index == 0) begin
+          commit_at_first = commit_units;
+          if (!first_port_beat_seen) begin
+            first_port_beat_seen  = 1'b1;
+            first_port_beat_cycle = cycle;
+          end
+        end
+        if (tx_req[port].tkeep != 8'hFF || tx_req[port].tdest != 0) begin
+          $error("port %0d: tkeep %h tdest %h", port, tx_req[port].tkeep, tx_req[port].tdest);
+          errors++;
+        end
+        if (tx_req[port].tlast != (beat_index == 3)) begin
+          $error("port %0d: tlast on beat %0d", port, beat_index);
+          errors++;
+        end
+        beats[beat_index] = tx_req[port].tdata;
+        if (beat_index == 3) begin
+          crl_report_t seen;
+          seen = {beats[3], beats[2], beats[1], beats[0]};
+          received_reports[port]++;
+          if (expect_retire[port].size() != 0 && expect_retire[port][0].report == seen) begin
+            if (settings.durable && commit_at_first < expect_retire[port][0].record_units) begin
+              $error("port %0d: report left at commit %0d before its record %0d", port,
+                     commit_at_first, expect_retire[port][0].record_units);
+              errors++;
+            end
+            void'(expect_retire[port].pop_front());
+          end else if (expect_reject[port].size() != 0 && expect_reject[port][0] == seen) begin
+            void'(expect_reject[port].pop_front());
+          end else begin
+            $error("port %0d: unexpected report %h", port, seen);
+            if (expect_retire[port].size() != 0) begin
+              $display("  retire head %h", expect_retire[port][0].report);
+            end
+            if (expect_reject[port].size() != 0) begin
+              $display("  reject head %h", expect_reject[port][0]);
+            end
+            errors++;
+          end
+          beat_index = 0;
+        end else begin
+          beat_index++;
+        end
+      end
+    end
+  end
+
+  logic [63:0] feed_beats[4];
+  int unsigned feed_beat_index = 0;
+  int unsigned feed_commit_at_first = 0;
+
+  always @(negedge clk) begin
+    #2;
+    if (rst_n && feed_req.tvalid && feed_rsp.tready) begin
+      if (feed_beat_index == 0) begin
+        feed_commit_at_first = commit_units;
+        if (received_feed == 0) feed_first_cycle = cycle;
+      end
+      if (feed_req.tkeep != 8'hFF || feed_req.tlast != (feed_beat_index == 3)) begin
+        $error("feed: tkeep %h tlast %0d on beat %0d", feed_req.tkeep, feed_req.tlast,
+               feed_beat_index);
+        errors++;
+      end
+      feed_beats[feed_beat_index] = feed_req.tdata;
+      if (feed_beat_index == 3) begin
+        crl_feed_t seen;
+        seen = {feed_beats[3], feed_beats[2], feed_beats[1], feed_beats[0]};
+        received_feed++;
+        feed_last_cycle = cycle;
+        if (expect_feed.size() == 0) begin
+          $error("feed: unexpected event %h", seen);
+          errors++;
+        end else begin
+          if (expect_feed[0].event_data != seen || expect_feed[0].channel != feed_req.tdest) begin
+            $error("feed: event %h on channel %0d, expected %h on channel %0d", seen,
+                   feed_req.tdest, expect_feed[0].event_data, expect_feed[0].channel);
+            errors++;
+          end
+          if (settings.durable && feed_commit_at_first < expect_feed[0].record_units) begin
+            $error("feed: event left at commit %0d before its record %0d", feed_commit_at_first,
+                   expect_feed[0].record_units);
+            errors++;
+          end
+          void'(expect_feed.pop_front());
+        end
+        feed_beat_index = 0;
+      end else begin
+        feed_beat_index++;
+      end
+    end
+  end
+
+  // Monitors sample once the falling-edge stimulus has settled, which is what
+  // the next rising edge will see.
+
+  // Receiver backpressure. The slow port takes one whole report per interval.
+  always @(negedge clk) begin
+    for (int port = 0; port < NumPorts; port++) begin
+      if (slow_mode && port == SlowPort) begin
+        tx_rsp[port].tready <= (cycle % SlowReportInterval < 4);
+      end else begin
+        tx_rsp[port].tready <= ($urandom_range(0, 99) < tready_percent[port]);
+      end
+    end
+    feed_rsp.tready <= ($urandom_range(0, 99) < feed_tready_percent);
+  end
+
+  // ----------------------------------------------------------------------------
+  // Sequences
+  // ----------------------------------------------------------------------------
+
+  task automatic setup_tables();
+    for (int session = 0; session < NumSessions; session++) begin
+      if (session < DefinedSessions) begin
+        send_beat(define_session(session, session % NumPorts, 1'b1));
+      end else if (session < DefinedSessions + DisabledSessions) begin
+        send_beat(define_session(session, session % NumPorts, 1'b0));
+      end
+    end
+    // Several instruments share a channel
+    for (int instrument = 0; instrument < NumInstruments; instrument++) begin
+      send_beat(define_instrument(instrument, (instrument * 37) % 6));
+    end
+  endtask
+
+  task automatic wait_idle();
+    int unsigned quiet;
+    quiet = 0;
+    while (quiet < 200) begin
+      @(posedge clk);
+      if (expect_feed.size() == 0 && !retire_valid && !reject_valid) begin
+        quiet++;
+      end else begin
+        quiet = 0;
+      end
+      for (int port = 0; port < NumPorts; port++) begin
+        if (!(slow_mode && port == SlowPort) &&
+            (expect_retire[port].size() != 0 || expect_reject[port].size() != 0)) begin
+          quiet = 0;
+        end
+      end
+    end
+    @(negedge clk);
+  endtask
+
+  task automatic run_random(int unsigned beats);
+    for (int unsigned index = 0; index < beats; index++) begin
+      if ($urandom_range(0, 49) == 0) begin
+        // Rebind a session or remap an instrument in mid-stream
+        if ($urandom_range(0, 1) == 0) begin
+          send_beat(define_session(
+                    $urandom_range(
+                        0, NumSessions + 2
+                    ),
+                    $urandom_range(
+                        0, NumPorts
+                    ),
+                    1'($urandom_range(
+                        0, 5) != 0)
+                    ));
+        end else begin
+          send_beat(define_instrument($urandom_range(0, NumInstruments - 1), $urandom_range(0, 7)));
+        end
+      end else begin
+        send_beat(random_beat());
+      end
+    end
+  endtask
+
+  task automatic test_latency();
+    int unsigned start;
+    retire_gap_percent = 0;
+    for (int port = 0; port < NumPorts; port++) tready_percent[port] = 100;
+    wait_idle();
+    first_port_beat_seen = 1'b0;
+    send_beat(fill_beat(1, 2, 3));
+    start = handshake_cycle;
+    wait (first_port_beat_seen);
+    $display("MEASURED report_latency %0d", first_port_beat_cycle - start);
+    if (first_port_beat_cycle - start > 7) begin
+      $error("latency %0d cycles above the budget of 7", first_port_beat_cycle - start);
+      errors++;
+    end
+    wait_idle();
+
+    // Back-to-back fills on two ports: the feed must run without a bubble
+    received_feed = 0;
+    for (int index = 0; index < Fills; index++) begin
+      send_beat(fill_beat(1 + 4 * (index % 2), 2 + 4 * (index % 3), index % NumInstruments));
+    end
+    wait_idle();
+    $display("MEASURED report_fill_cycles %0.2f",
+             real'(feed_last_cycle - feed_first_cycle + 1) / Fills);
+    if (feed_last_cycle - feed_first_cycle + 1 != 4 * Fills) begin
+      $error("feed took %0d cycles for %0d fills", feed_last_cycle - feed_first_cycle + 1, Fills);
+      errors++;
+    end
+  endtask
+
+  task automatic test_slow_port();
+    int unsigned stall_limit;
+    int unsigned last_accept;
+    int unsigned total;
+    settings.port_timeout = SlowTimeout;
+    slow_mode = 1'b1;
+    retire_gap_percent = 0;
+    // Fills whose passive side sits on the slow port, plus other traffic
+    for (int index = 0; index < 300; index++) begin
+      last_accept = cycle;
+      send_beat(fill_beat(1, 4 * (index % 6), index % NumInstruments));
+      if (!port_failed[SlowPort] && cycle - last_accept > 4 * SlowTimeout) begin
+        $error("retire stalled %0d cycles on the slow port", cycle - last_accept);
+        errors++;
+      end
+    end
+    stall_limit = cycle + 50;
+    for (int index = 0; index < 100; index++) begin
+      send_beat(fill_beat(1, 4 * (index % 6), index % NumInstruments));
+    end
+    if (!port_failed[SlowPort]) begin
+      $error("slow port was not failed");
+      errors++;
+    end else if (cycle > stall_limit + 100 * 6) begin
+      $error("a failed port still stalls retire");
+      errors++;
+    end
+    if (slow_fail_cycle - slow_first_valid_cycle < SlowTimeout ||
+        slow_fail_cycle - slow_first_valid_cycle > SlowTimeout * 6 / 5 + 50) begin
+      $error("port failed after %0d cycles, timeout %0d", slow_fail_cycle - slow_first_valid_cycle,
+             SlowTimeout);
+      errors++;
+    end
+    wait_idle();
+
+    // The report on the wire finishes at the slow rate; everything else is dropped
+    while (tx_req[SlowPort].tvalid) @(posedge clk);
+    repeat (20) @(posedge clk);
+    total = received_reports[SlowPort] + drop_events;
+    $display("slow port: %0d received, %0d dropped, %0d expected, failed at cycle %0d",
+             received_reports[SlowPort], drop_events, expected_reports[SlowPort], slow_fail_cycle);
+    if (received_reports[SlowPort] < 5) begin
+      $error("slow port took only %0d reports before it failed", received_reports[SlowPort]);
+      errors++;
+    end
+    if (total != expected_reports[SlowPort]) begin
+      $error("slow port: received plus dropped %0d, expected %0d", total,
+             expected_reports[SlowPort]);
+      errors++;
+    end
+    if (port_failed[0] == 1'b0 || port_failed[NumPorts-1:1] != '0) begin
+      $error("failed ports %b", port_failed);
+      errors++;
+    end
+
+    // Clear the failure: the port carries reports again
+    expect_retire[SlowPort].delete();
+    expect_reject[SlowPort].delete();
+    slow_mode = 1'b0;
+    @(negedge clk);
+    port_fail_clear[SlowPort] = 1'b1;
+    @(negedge clk);
+    port_fail_clear[SlowPort] = 1'b0;
+    #1;
+    if (port_failed[SlowPort]) begin
+      $error("port failure did not clear");
+      errors++;
+    end
+    settings.port_timeout = 65536;
+    for (int index = 0; index < 50; index++) begin
+      send_beat(fill_beat(1, 4 * (index % 6), index % NumInstruments));
+    end
+    wait_idle();
+  endtask
+
+  task automatic test_durable();
+    settings.durable = 1'b1;
+    fork
+      run_random(400);
+      begin
+        // The journal commits in bursts, some time behind retire
+        while (accepted_beats < 400 + 40) begin
+          repeat ($urandom_range(1, 40)) @(negedge clk);
+          if (commit_units < journal_units) begin
+            commit_units <= commit_units + $urandom_range(1, journal_units - commit_units);
+          end
+        end
+      end
+    join_any
+    repeat (10) begin
+      repeat (30) @(negedge clk);
+      commit_units <= journal_units;
+    end
+    wait_idle();
+    settings.durable = 1'b0;
+  endtask
+
+  task automatic test_suppress();
+    run_random(100);
+    wait_idle();
+    @(negedge clk);
+    suppress = 1'b1;
+    model_suppress = 1'b1;
+    run_random(200);
+    wait_idle();
+    @(negedge clk);
+    suppress = 1'b0;
+    model_suppress = 1'b0;
+    run_random(200);
+    wait_idle();
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Main
+  // ----------------------------------------------------------------------------
+
+  initial begin
+    string       test;
+    int unsigned seed;
+    int unsigned beats;
+
+    if (!$value$plusargs("test=%s", test)) test = "report_random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("beats=%d", beats)) beats = 3000;
+    void'($urandom(seed));
+
+    model_reset();
+    for (int port = 0; port < NumPorts; port++) begin
+      tready_percent[port]   = 100;
+      received_reports[port] = 0;
+      expected_reports[port] = 0;
+    end
+    settings              = '0;
+    settings.port_timeout = 65536;
+    retire_valid          = 1'b0;
+    retire                = '0;
+    commit_units          = '0;
+    suppress              = 1'b0;
+    port_fail_clear       = '0;
+    ready                 = 1'b0;
+
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    wait (init_done);
+    repeat (3) @(negedge clk);
+    ready = 1'b1;
+    setup_tables();
+
+    case (test)
+      "report_random": begin
+        for (int port = 0; port < NumPorts; port++) tready_percent[port] = 30 + 20 * port;
+        feed_tready_percent = 60;
+        reject_percent      = 20;
+        rejects_wanted      = beats / 4;
+        run_random(beats);
+        wait (rejects_sent == rejects_wanted);
+        wait_idle();
+      end
+      "report_latency": test_latency();
+      "report_slow_port": test_slow_port();
+      "report_durable": begin
+        for (int port = 0; port < NumPorts; port++) tready_percent[port] = 70;
+        test_durable();
+      end
+      "report_suppress": begin
+        feed_tready_percent = 80;
+        test_suppress();
+      end
+      default: $fatal(1, "unknown test %s", test);
+    endcase
+
+    // Final accounting
+    wait_idle();
+    for (int port = 0; port < NumPorts; port++) begin
+      if (expect_retire[port].size() != 0 || expect_reject[port].size() != 0) begin
+        $error("port %0d: %0d reports never arrived", port,
+               expect_retire[port].size() + expect_reject[port].size());
+        errors++;
+      end
+    end
+    if (expect_feed.size() != 0) begin
+      $error("%0d feed events never arrived", expect_feed.size());
+      errors++;
+    end
+    if (feed_events != expected_feed) begin
+      $error("feed_event pulses %0d, expected %0d", feed_events, expected_feed);
+      errors++;
+    end
+    if (test != "report_slow_port" && (drop_events != 0 || port_failed != '0)) begin
+      $error("%0d reports dropped, failed ports %b", drop_events, port_failed);
+      errors++;
+    end
+    $display("%s: %0d beats, %0d feed events, %0d rejects", test, accepted_beats, expected_feed,
+             rejects_sent);
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "%0d errors", errors);
+    $finish;
+  end
+
+endmodule
