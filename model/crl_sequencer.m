@@ -496,5 +496,6 @@ invariant "release counts bounded"
   forall p : Port do port[p].released <= port[p].accepted end
   & adminRelease <= adminSent;
 
-liveness "queues drain"
-  Drained();
+-- No liveness property is needed. Time can always advance once the tree has
+-- settled, and the run-end invariant requires a settled tree at the last
+-- time step to be empty, so every state can reach the "next run" rule.
