@@ -88,17 +88,17 @@ A bounded proof states its depth in the formal report.
 Two Murphi models are checked with rumur by ``make model``, outside CI. The
 generated C is compiled with ``-O2 -mcx16`` and a run past five minutes
 fails. Both pass. The run times below were measured on 8 threads and on 2
-cores.
+cores of a shared, busy machine.
 
 =================  ==============  ===========  ===========  =======================================
 Model              States          8 threads    2 cores      Checks
 =================  ==============  ===========  ===========  =======================================
-``crl_sequencer``  2,203,306       about 60 s   about 95 s   release in (timestamp, rank) order, no
+``crl_sequencer``  2,203,306       about 30 s   about 85 s   release in (timestamp, rank) order, no
                                                              loss, no duplicate, no order after its
                                                              session mass cancel, every due message
                                                              released before time advances, every
                                                              run drains, no deadlock
-``crl_dispatch``   450,396         about 30 s   about 75 s   per-instrument order, trading state at
+``crl_dispatch``   450,396         about 30 s   about 95 s   per-instrument order, trading state at
                                                              the sequence point, output order, no
                                                              loss, no duplicate, scoreboard matches
                                                              the window, record slots never
