@@ -234,7 +234,8 @@ Bits        Field             Content
 191:160     ``base_price``    price of tick 0 of the ladder
 207:192     ``tick_size``     tick size in price units, nonzero
 223:208     ``lot_size``      lot size in units, nonzero
-239:224     ``band_ticks``    price band half width in ticks, 0 for no band
+239:224     ``band_ticks``    price band half width in ticks, 0 for no band,
+                              ignored when bands are removed from the build
 255:240     ``max_lots``      largest order quantity in lots
 ==========  ================  ==================================================
 
@@ -279,7 +280,8 @@ Bits        Field             Content
 ==========  ================  ==================================================
 143:128     ``instrument``    instrument number
 159:144     reserved
-191:160     ``price``         reference price, must lie on the ladder
+191:160     ``price``         reference price, on the ladder or rejected
+                              with ``RsnOutsideLadder``
 255:192     reserved
 ==========  ================  ==================================================
 
@@ -522,6 +524,14 @@ Report                Value  Sent for
 
 Every report goes to the port the session is bound to. It is discarded and
 counted when the port has failed or the session is not bound.
+
+The formatter adds up the cycles in which a port's report queue is at least
+half full and the port does not take a beat, and clears the sum when the
+queue drains below half. When the sum exceeds ``RegPortTimeout``, the port
+is failed. Its bit in ``RegPortFailed`` and the ``port_failed`` interrupt
+status are set, its queued and later reports are discarded and counted, and
+cancel-on-disconnect runs for every session bound to it. Writing 1 to its
+bit returns the port to service.
 
 7.2 Feed Events
 ---------------
