@@ -42,9 +42,7 @@ module crl_journal #(
 
     // Replay
     output logic                  replay_valid_o,
-    /* verilator lint_off UNUSEDSIGNAL */  // no replay message is ever offered
     input  logic                  replay_ready_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output crl_pkg::crl_seq_msg_t replay_msg_o,
     output logic                  suppress_o,
     output logic                  replay_divergence_o,
@@ -82,19 +80,24 @@ module crl_journal #(
       .retire_o      (retire_o),
       .item_valid_o  (rob_item_valid),
       .item_ready_i  (rob_item_ready),
-      .item_o        (rob_item)
+      .item_o        (rob_item),
+      .journal_i     (!settings_i.replay_mode)
   );
 
   // --------------------------------------------------------------------------
   // Journal queue
   // --------------------------------------------------------------------------
 
+  logic                         item_push_ready;
   logic                         item_valid;
   logic                         item_ready;
   crl_retire_t                  item;
   /* verilator lint_off UNUSEDSIGNAL */  // the writer paces itself on valid and ready
   logic        [ItemCountW-1:0] item_count;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Replayed messages are compared with the ring, not written to it again.
+  assign rob_item_ready = item_push_ready || settings_i.replay_mode;
 
   crl_fifo #(
       .T    (crl_retire_t),
@@ -103,8 +106,8 @@ module crl_journal #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (rob_item_valid),
-      .in_ready_o (rob_item_ready),
+      .in_valid_i (rob_item_valid && !settings_i.replay_mode),
+      .in_ready_o (item_push_ready),
       .in_data_i  (rob_item),
       .out_valid_o(item_valid),
       .out_ready_i(item_ready),
@@ -116,49 +119,99 @@ module crl_journal #(
   // Ring writer
   // --------------------------------------------------------------------------
 
-  logic journal_retry;
+  logic            journal_retry;
+  axi_req_t        writer_req;
+  /* verilator lint_off UNUSEDSIGNAL */  // the reader leaves its write channels at zero
+  axi_req_t        replay_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic            replay_done;
+  logic     [31:0] replay_end_ptr;
+  logic     [55:0] replay_record_count;
+  logic     [63:0] replay_next_gseq;
 
   crl_journal_writer #(
       .Cfg      (Cfg),
       .axi_req_t(axi_req_t),
       .axi_rsp_t(axi_rsp_t)
   ) u_writer (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .time_i        (time_i),
-      .ready_i       (ready_i),
-      .settings_i    (settings_i),
-      .item_valid_i  (item_valid),
-      .item_ready_o  (item_ready),
-      .item_i        (item),
-      .axi_req_o     (axi_req_o),
-      .axi_rsp_i     (axi_rsp_i),
-      .write_ptr_o   (write_ptr_o),
-      .commit_ptr_o  (commit_ptr_o),
-      .commit_units_o(commit_units_o),
-      .stopped_o     (stopped_o),
-      .retry_o       (journal_retry)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .time_i         (time_i),
+      .ready_i        (ready_i),
+      .settings_i     (settings_i),
+      .item_valid_i   (item_valid),
+      .item_ready_o   (item_ready),
+      .item_i         (item),
+      .axi_req_o      (writer_req),
+      .axi_rsp_i      (axi_rsp_i),
+      .write_ptr_o    (write_ptr_o),
+      .commit_ptr_o   (commit_ptr_o),
+      .commit_units_o (commit_units_o),
+      .stopped_o      (stopped_o),
+      .retry_o        (journal_retry),
+      .restart_i      (replay_done),
+      .restart_ptr_i  (replay_end_ptr),
+      .restart_count_i(replay_record_count),
+      .restart_gseq_i (replay_next_gseq)
   );
 
   // --------------------------------------------------------------------------
   // Replay
   // --------------------------------------------------------------------------
 
-  // The replay reader is not built yet. Its outputs stay idle, so replay
-  // mode injects nothing and outputs are never suppressed.
-  assign replay_valid_o      = 1'b0;
-  assign replay_msg_o        = '0;
-  assign suppress_o          = 1'b0;
-  assign replay_divergence_o = 1'b0;
+  /* verilator lint_off UNUSEDSIGNAL */  // no port carries the replay-active status yet
+  logic replay_active;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic replay_mismatch;
+
+  crl_journal_replay #(
+      .Cfg      (Cfg),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) u_replay (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .ready_i       (ready_i),
+      .settings_i    (settings_i),
+      .axi_req_o     (replay_req),
+      .axi_rsp_i     (axi_rsp_i),
+      .replay_valid_o(replay_valid_o),
+      .replay_ready_i(replay_ready_i),
+      .replay_msg_o  (replay_msg_o),
+      .retire_fire_i (retire_valid_o && retire_ready_i),
+      .retire_i      (retire_o),
+      .active_o      (replay_active),
+      .divergence_o  (replay_divergence_o),
+      .mismatch_o    (replay_mismatch),
+      .done_o        (replay_done),
+      .end_ptr_o     (replay_end_ptr),
+      .record_count_o(replay_record_count),
+      .next_gseq_o   (replay_next_gseq)
+  );
+
+  assign suppress_o = settings_i.replay_mode && !settings_i.replay_outputs;
+
+  // --------------------------------------------------------------------------
+  // AXI4 master
+  // --------------------------------------------------------------------------
+
+  // The writer drives the write channels and the reader the read channels.
+  always_comb begin
+    axi_req_o          = writer_req;
+    axi_req_o.ar_valid = replay_req.ar_valid;
+    axi_req_o.ar       = replay_req.ar;
+    axi_req_o.r_ready  = replay_req.r_ready;
+  end
 
   // --------------------------------------------------------------------------
   // Events
   // --------------------------------------------------------------------------
 
   always_comb begin
-    events_o               = '0;
-    events_o.retire_msg    = retire_msg_o;
-    events_o.journal_retry = journal_retry;
+    events_o                 = '0;
+    events_o.retire_msg      = retire_msg_o;
+    events_o.journal_retry   = journal_retry;
+    events_o.replay_mismatch = replay_mismatch;
   end
 
 endmodule

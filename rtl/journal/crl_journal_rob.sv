@@ -26,7 +26,10 @@ module crl_journal_rob #(
     // Copy of every retire beat for the journal writer
     output logic                 item_valid_o,
     input  logic                 item_ready_i,
-    output crl_pkg::crl_retire_t item_o
+    output crl_pkg::crl_retire_t item_o,
+
+    // Low in replay, where the ring is read and not written
+    input logic journal_i
 );
 
   import crl_pkg::*;
@@ -154,14 +157,15 @@ module crl_journal_rob #(
   logic        [31:0] units_q;
   logic        [31:0] units_next;
 
-  assign from_store  = (drained_q < stored_count_q[select_head_q]);
+  assign from_store = (drained_q < stored_count_q[select_head_q]);
   assign beat_result = from_store ? stored_q[select_head_q][drained_q[0]] : pass_result;
-  assign beat_ready  = entry_valid_q[select_head_q] && (from_store || pass_valid);
-  assign beat_last   = beat_result.flags.last;
-  assign out_free    = !out_valid_q || retire_ready_i;
-  assign load        = beat_ready && out_free && item_ready_i;
-  assign pass_pop    = load && !from_store;
-  assign units_next  = units_q + (started_q ? 32'(ResultUnits) : 32'(InputUnits + ResultUnits));
+  assign beat_ready = entry_valid_q[select_head_q] && (from_store || pass_valid);
+  assign beat_last = beat_result.flags.last;
+  assign out_free = !out_valid_q || retire_ready_i;
+  assign load = beat_ready && out_free && item_ready_i;
+  assign pass_pop = load && !from_store;
+  assign units_next  = units_q + (!journal_i ? 32'd0 :
+                                  started_q ? 32'(ResultUnits) : 32'(InputUnits + ResultUnits));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -33,7 +33,13 @@ module crl_journal_writer #(
     output logic [31:0] commit_ptr_o,
     output logic [31:0] commit_units_o,
     output logic        stopped_o,
-    output logic        retry_o
+    output logic        retry_o,
+
+    // Continue the ring where a clean replay ended
+    input logic        restart_i,
+    input logic [31:0] restart_ptr_i,
+    input logic [55:0] restart_count_i,
+    input logic [63:0] restart_gseq_i
 );
 
   import crl_pkg::*;
@@ -219,6 +225,11 @@ module crl_journal_writer #(
       write_ptr_q    <= '0;
       record_count_q <= '0;
       next_gseq_q    <= GseqW'(1);
+    end else if (restart_i) begin
+      phase_q        <= PhaseInputLow;
+      write_ptr_q    <= restart_ptr_i;
+      record_count_q <= restart_count_i;
+      next_gseq_q    <= restart_gseq_i;
     end else if (emit) begin
       write_ptr_q <= write_next;
       unique case (unit_kind)
@@ -552,7 +563,10 @@ module crl_journal_writer #(
         retry_count_q <= '0;
       end
 
-      if (commit) begin
+      if (restart_i) begin
+        commit_ptr_q <= restart_ptr_i;
+        done_ptr_q   <= restart_ptr_i;
+      end else if (commit) begin
         head_q         <= head_q + 1'b1;
         done_ptr_q     <= head_desc.end_ptr;
         commit_units_q <= commit_units_q + 32'(head_desc.records);
@@ -633,6 +647,10 @@ module crl_journal_writer #(
   a_nothing_before_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !ready_i |-> !axi_req_o.aw_valid && !emit);
+
+  a_restart_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    restart_i |-> !item_valid_i && !burst_open_q && head_q == tail_q);
 
   a_burst_in_page :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -76,10 +76,18 @@ module tb_crl_journal #(
   logic               error_force = 1'b0;
   bit                 sparse = 1'b0;
   bit                 reader_paused = 1'b0;
+  bit                 reader_off = 1'b0;
   logic        [63:0] ring_base = 64'h0000_0002_FFFF_8000;
   logic        [31:0] ring_size = 32'h0001_0000;
   logic        [ 7:0] retry_limit = 8'd8;
   logic               retry_resume = 1'b0;
+  logic               replay_mode = 1'b0;
+  logic               replay_outputs = 1'b0;
+  logic               replay_start = 1'b0;
+  logic        [31:0] replay_begin = '0;
+  logic        [31:0] replay_end = '0;
+  int unsigned        release_limit = 0;
+  int unsigned        diverge_gseq = 0;
 
   initial begin
     void'($value$plusargs("test=%s", test_name));
@@ -124,7 +132,14 @@ module tb_crl_journal #(
         messages     = 600;
         long_pct     = 20;
         long_results = 100;
-        ready_pct    = 40;
+        ready_pct    = 15;
+      end
+      "journal_replay": begin
+        ring_size = 32'h0004_0000;
+      end
+      "journal_replay_divergence": begin
+        ring_size      = 32'h0004_0000;
+        replay_outputs = 1'b1;
       end
       "journal_measure": begin
         messages      = 4000;
@@ -142,6 +157,11 @@ module tb_crl_journal #(
       end
       default:          $fatal(1, "tb_crl_journal: unknown test %s", test_name);
     endcase
+    release_limit = messages;
+    if (test_name == "journal_replay" || test_name == "journal_replay_divergence") begin
+      release_limit = messages / 2;
+      diverge_gseq  = (test_name == "journal_replay_divergence") ? release_limit / 2 : 0;
+    end
   end
 
   function automatic bit chance(int unsigned percent);
@@ -179,16 +199,20 @@ module tb_crl_journal #(
   logic            [    63:0] time_now;
   logic            [    31:0] host_read_ptr;
 
-  assign time_now     = 64'(cycle);
-  assign replay_ready = 1'b1;
+  assign time_now = 64'(cycle);
 
   always_comb begin
-    settings               = '0;
-    settings.ring_base     = ring_base;
-    settings.ring_size     = ring_size;
-    settings.host_read_ptr = host_read_ptr;
-    settings.retry_limit   = retry_limit;
-    settings.retry_resume  = retry_resume;
+    settings                = '0;
+    settings.ring_base      = ring_base;
+    settings.ring_size      = ring_size;
+    settings.host_read_ptr  = host_read_ptr;
+    settings.retry_limit    = retry_limit;
+    settings.retry_resume   = retry_resume;
+    settings.replay_mode    = replay_mode;
+    settings.replay_outputs = replay_outputs;
+    settings.replay_start   = replay_start;
+    settings.replay_begin   = replay_begin;
+    settings.replay_end     = replay_end;
   end
 
   crl_journal #(
@@ -310,7 +334,8 @@ module tb_crl_journal #(
   int unsigned            released = 0;
   int unsigned            in_flight = 0;
   int unsigned            retired = 0;
-  int unsigned            forced_long = 0;
+  int unsigned            replayed = 0;
+  message_c               history           [logic [63:0]];
 
   function automatic void release_message();
     message_c    message;
@@ -346,13 +371,45 @@ module tb_crl_journal #(
       ring_queue.push_back(record);
     end
 
+    history[message.gseq] = message;
+    next_gseq = next_gseq + 1;
+    released++;
+    issue_message(message);
+  endfunction
+
+  function automatic void issue_message(message_c message);
     retire_queue.push_back(message);
     front_queue.push_back(message);
     front_due.push_back(cycle + front_latency);
-    next_gseq  = next_gseq + 1;
     next_index = (next_index == RobW'(Entries - 1)) ? '0 : next_index + 1'b1;
-    released++;
     in_flight++;
+  endfunction
+
+  // A replayed message runs again with the results it had live, except the
+  // one chosen to diverge, whose first result comes out changed.
+  function automatic void replay_message(crl_seq_msg_t injected);
+    message_c original;
+    message_c message;
+    if (!history.exists(injected.gseq)) begin
+      fail($sformatf("replay injected unknown gseq %0d", injected.gseq));
+      return;
+    end
+    original = history[injected.gseq];
+    if (injected.gseq != 64'(replayed + 1) || injected.frame != original.frame) begin
+      fail($sformatf("replay message %0d does not match the journal", injected.gseq));
+    end
+    message           = new();
+    message.gseq      = original.gseq;
+    message.rob_index = next_index;
+    message.frame     = original.frame;
+    message.complete  = original.complete;
+    message.issued    = 0;
+    message.results   = original.results;
+    if (64'(diverge_gseq) == injected.gseq) begin
+      message.results[0].price = ~message.results[0].price;
+    end
+    replayed++;
+    issue_message(message);
   endfunction
 
   // --------------------------------------------------------------------------
@@ -372,6 +429,7 @@ module tb_crl_journal #(
     if (!rst_n) begin
       rob_valid    <= 1'b0;
       rob_entry    <= '0;
+      replay_ready <= 1'b0;
       result_valid <= 1'b0;
       result       <= '0;
       retire_ready <= 1'b0;
@@ -398,7 +456,8 @@ module tb_crl_journal #(
       end
 
       // Releases against the reorder buffer credits
-      if (ready && released < messages && in_flight < Entries) begin
+      replay_ready <= replay_mode && in_flight < Entries && chance(ready_pct);
+      if (ready && !replay_mode && released < release_limit && in_flight < Entries) begin
         if (sparse ? (in_flight == 0 && committed_all && cycle % 64 == 0) : chance(
                 release_pct
             )) begin
@@ -455,6 +514,7 @@ module tb_crl_journal #(
   logic        [RobW-1:0] expected_head = '0;
   int unsigned            retire_events = 0;
   int unsigned            retry_events = 0;
+  int unsigned            mismatch_events = 0;
 
   typedef struct {
     logic [31:0] unit_count;
@@ -472,7 +532,9 @@ module tb_crl_journal #(
           fail("retire beat with no message expected");
         end else begin
           message = retire_queue[0];
-          expected_units += (beat_index == 0) ? 32'(InputUnits + 1) : 32'd1;
+          if (!replay_mode) begin
+            expected_units += (beat_index == 0) ? 32'(InputUnits + 1) : 32'd1;
+          end
           if (retire.gseq != message.gseq) begin
             fail($sformatf("retire gseq %0d, expected %0d", retire.gseq, message.gseq));
           end
@@ -502,6 +564,16 @@ module tb_crl_journal #(
             beat_index++;
           end
         end
+      end
+
+      if (replay_valid && replay_ready) begin
+        replay_message(replay_msg);
+      end
+      if (suppress != (replay_mode && !replay_outputs)) begin
+        fail("suppress_o does not follow the replay settings");
+      end
+      if (events.replay_mismatch) begin
+        mismatch_events++;
       end
 
       if (retire_msg) begin
@@ -653,7 +725,7 @@ module tb_crl_journal #(
   endfunction
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (rst_n && !reader_off) begin
       logic [31:0] used;
       used = ring_distance(read_pos, write_ptr);
       if (used > max_used) begin
@@ -691,7 +763,7 @@ module tb_crl_journal #(
 
   // Everything in flight is gone after a reset, and the ring starts again at
   // offset 0 with gseq 1.
-  function automatic void reset_models();
+  function automatic void reset_models(bit keep_ring = 1'b0);
     lost += in_flight;
     in_flight = 0;
     resets_seen++;
@@ -702,16 +774,18 @@ module tb_crl_journal #(
     op_queue.delete();
     ring_queue.delete();
     durable_queue.delete();
-    committed_all   = 1'b1;
-    next_gseq       = 64'd1;
-    next_index      = '0;
-    expected_head   = '0;
-    beat_index      = 0;
-    expected_units  = '0;
-    read_pos        = '0;
-    record_count    = '0;
-    last_input_gseq = '0;
-    units_parsed    = '0;
+    committed_all  = 1'b1;
+    next_index     = '0;
+    expected_head  = '0;
+    beat_index     = 0;
+    expected_units = '0;
+    units_parsed   = '0;
+    if (!keep_ring) begin
+      next_gseq       = 64'd1;
+      read_pos        = '0;
+      record_count    = '0;
+      last_input_gseq = '0;
+    end
   endfunction
   int unsigned stopped_cycles = 0;
 
@@ -732,6 +806,70 @@ module tb_crl_journal #(
     ready = 1'b1;
 
     unique case (test_name)
+      "journal_replay", "journal_replay_divergence": begin
+        // Live traffic fills half the ring's worth of messages; after a reset
+        // the ring is replayed, and live traffic then carries on behind it.
+        logic [31:0] saved_end;
+        wait (released == release_limit && retired == released && ring_queue.size() == 0);
+        repeat (50) @(negedge clk);
+        saved_end  = commit_ptr;
+        reader_off = 1'b1;
+        rst_n      = 1'b0;
+        ready      = 1'b0;
+        reset_models(1'b1);
+        resets_seen = 0;
+        repeat (3) @(negedge clk);
+        rst_n = 1'b1;
+        repeat (5) @(negedge clk);
+        ready        = 1'b1;
+        replay_mode  = 1'b1;
+        replay_begin = '0;
+        replay_end   = saved_end;
+        @(negedge clk);
+        replay_start = 1'b1;
+        @(negedge clk);
+        replay_start = 1'b0;
+
+        if (diverge_gseq != 0) begin
+          int unsigned injected;
+          wait (replay_divergence);
+          repeat (100) @(negedge clk);
+          injected = replayed;
+          repeat (1000) @(negedge clk);
+          if (replayed != injected || replayed > diverge_gseq + Entries + 2) begin
+            fail($sformatf(
+                 "replay went on to gseq %0d after diverging at %0d", replayed, diverge_gseq));
+          end
+          if (mismatch_events != 1) begin
+            fail($sformatf("%0d replay_mismatch events", mismatch_events));
+          end
+          wait (retire_queue.size() == 0 && in_flight == 0);
+          repeat (10) @(negedge clk);
+          $display("tb_crl_journal: %s seed %0d: diverged at gseq %0d, %0d replayed", test_name,
+                   seed, diverge_gseq, replayed);
+          if (errors == 0) begin
+            $display("TEST PASSED");
+          end
+          $finish;
+        end
+
+        wait (replayed == release_limit && retire_queue.size() == 0 && in_flight == 0);
+        repeat (100) @(negedge clk);
+        if (replay_divergence || mismatch_events != 0) begin
+          fail("clean replay diverged");
+        end
+        if (write_ptr != saved_end || commit_ptr != saved_end) begin
+          fail($sformatf(
+               "writer at 0x%0h, commit 0x%0h after replay to 0x%0h",
+               write_ptr,
+               commit_ptr,
+               saved_end
+               ));
+        end
+        replay_mode   = 1'b0;
+        reader_off    = 1'b0;
+        release_limit = messages;
+      end
       "journal_reset": begin
         // Resets land in mid-traffic; the unit is ready again in the first
         // cycle after each one, so the first entry write follows at once.
@@ -784,7 +922,7 @@ module tb_crl_journal #(
       default: ;
     endcase
 
-    wait (released == messages && retired + lost == messages && ring_queue.size() == 0);
+    wait (released == messages && retired + lost == messages + replayed && ring_queue.size() == 0);
     repeat (10) @(negedge clk);
     if (commit_units != units_parsed) begin
       fail($sformatf("final commit_units %0d, %0d units read", commit_units, units_parsed));
@@ -799,8 +937,8 @@ module tb_crl_journal #(
     if (host_protocol_errors != 0) begin
       fail($sformatf("%0d AXI protocol errors", host_protocol_errors));
     end
-    if (replay_valid || suppress || replay_divergence) begin
-      fail("replay outputs not idle");
+    if (replay_divergence || mismatch_events != 0) begin
+      fail("replay divergence reported");
     end
 
     unique case (test_name)

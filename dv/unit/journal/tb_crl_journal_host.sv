@@ -47,6 +47,8 @@ module tb_crl_journal_host (
   logic        [AxiDataW-1:0] memory    [logic [59:0]];
 
   burst_t                     aw_queue  [$];
+  burst_t                     ar_queue  [$];
+  int unsigned                read_beat;
   response_t                  b_queue   [$];
   logic        [AxiDataW-1:0] burst_data[$];
   int unsigned                cycle;
@@ -83,6 +85,8 @@ module tb_crl_journal_host (
     cycle <= cycle + 1;
     if (!rst_ni) begin
       aw_queue.delete();
+      ar_queue.delete();
+      read_beat = 0;
       b_queue.delete();
       burst_data.delete();
       axi_rsp_o <= '0;
@@ -151,7 +155,44 @@ module tb_crl_journal_host (
         axi_rsp_o.b_valid <= 1'b0;
       end
 
+      // Read channels, in order
+      if (axi_req_i.ar_valid && axi_rsp_o.ar_ready) begin
+        burst_t burst;
+        logic [63:0] last_addr;
+        burst.addr  = axi_req_i.ar.addr;
+        burst.beats = int'(axi_req_i.ar.len) + 1;
+        last_addr   = burst.addr + (64'(burst.beats - 1) << UnitShift);
+        check(axi_req_i.ar.size == 3'(UnitShift), "read beat size is not 16 bytes");
+        check(axi_req_i.ar.burst == AxiBurstIncr, "read burst type is not INCR");
+        check(burst.addr[63:PageBits] == last_addr[63:PageBits], "read burst crosses 4 KB");
+        check(burst.addr >= ring_base_i && last_addr < ring_base_i + 64'(ring_size_i),
+              "read burst outside the ring");
+        ar_queue.push_back(burst);
+      end
+
+      if (axi_rsp_o.r_valid && axi_req_i.r_ready) begin
+        read_beat++;
+        if (read_beat == ar_queue[0].beats) begin
+          void'(ar_queue.pop_front());
+          read_beat = 0;
+        end
+      end
+      if (axi_rsp_o.r_valid && !axi_req_i.r_ready) begin
+        // hold
+      end else if (ar_queue.size() != 0 && $urandom_range(99) >= w_stall_i) begin
+        logic [63:0] addr;
+        addr = ar_queue[0].addr + 64'(read_beat << UnitShift);
+        axi_rsp_o.r_valid <= 1'b1;
+        axi_rsp_o.r_data  <= unit_read(addr);
+        axi_rsp_o.r_last  <= (read_beat + 1 == ar_queue[0].beats);
+        axi_rsp_o.r_resp  <= AxiRespOkay;
+        axi_rsp_o.r_id    <= '0;
+      end else begin
+        axi_rsp_o.r_valid <= 1'b0;
+      end
+
       // Ready drive
+      axi_rsp_o.ar_ready <= ($urandom_range(99) >= aw_stall_i);
       axi_rsp_o.aw_ready <= ($urandom_range(99) >= aw_stall_i);
       axi_rsp_o.w_ready  <= ($urandom_range(99) >= w_stall_i) && (aw_queue.size() != 0);
     end
