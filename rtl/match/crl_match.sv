@@ -211,6 +211,7 @@ module crl_match #(
   bits_t                            opp_bits_q;
   bits_t                            own_bits_q;
   logic                             best_found_q;
+  logic                             blocked_q;
   logic            [     TickW-1:0] best_tick_q;
   logic                             crossing_q;
   crl_level_t                       level_q;
@@ -521,7 +522,7 @@ module crl_match #(
 
   assign remainder_rests = !agg_q.market && !agg_q.immediate;
   assign remainder_reason = !agg_q.market ? RsnIocRemainder :
-                            (band_active_q && best_found_q) ? RsnBandRemainder :
+                            (band_active_q && blocked_q) ? RsnBandRemainder :
                             RsnMarketRemainder;
 
   function automatic state_e first_state(input op_e op);
@@ -1191,6 +1192,7 @@ module crl_match #(
       end
 
       StFetch3: begin
+        blocked_q    <= ffs_have_found && !crosses(agg_q.side, ffs_have_tick, limit_q);
         best_found_q <= ffs_have_found;
         best_tick_q  <= ffs_have_tick;
         crossing_q   <= crossing_now;
@@ -1226,6 +1228,9 @@ module crl_match #(
         if (level_read_next) begin
           cur_tick_q <= ffs_index_i;
         end
+        if (fill_level_empty && ffs_valid_i) begin
+          blocked_q <= ffs_found_i && !crosses(agg_q.side, ffs_index_i, limit_q);
+        end
       end
 
       StFill3: begin
@@ -1237,6 +1242,7 @@ module crl_match #(
 
       StLevelWait: begin
         cur_tick_q <= ffs_have_tick;
+        blocked_q  <= ffs_have_found && !crosses(agg_q.side, ffs_have_tick, limit_q);
       end
 
       StLevelData: begin

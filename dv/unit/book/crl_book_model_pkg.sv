@@ -27,22 +27,22 @@ package crl_book_model_pkg;
 
   class crl_book_model;
 
-    int unsigned num_orders;
-    int unsigned num_ticks;
-    int unsigned num_instruments;
-    int unsigned id_slot_bits;
-    int unsigned gen_bits;
-    bit          en_iceberg;
-    bit          en_price_band;
+    int unsigned      num_orders;
+    int unsigned      num_ticks;
+    int unsigned      num_instruments;
+    int unsigned      id_slot_bits;
+    int unsigned      gen_bits;
+    bit               en_iceberg;
+    bit               en_price_band;
 
-    order_s                 orders     [int unsigned];
-    int unsigned            levels     [int unsigned][$];
-    int unsigned            sessions   [int unsigned][$];
-    crl_trade_state_e       state      [int unsigned];
-    bit                     ref_valid  [int unsigned];
-    int unsigned            ref_tick   [int unsigned];
-    int unsigned            high_water;
-    int unsigned            free_ids   [$];
+    order_s           orders[int unsigned];
+    int unsigned      levels[int unsigned]        [$];
+    int unsigned      sessions[int unsigned]      [$];
+    crl_trade_state_e state[int unsigned];
+    bit               ref_valid[int unsigned];
+    int unsigned      ref_tick[int unsigned];
+    int unsigned      high_water;
+    int unsigned      free_ids                [$];
 
     function new(int unsigned orders_count, int unsigned ticks, int unsigned instruments,
                  int unsigned slot_bits, bit iceberg, bit price_band);
@@ -154,13 +154,13 @@ package crl_book_model_pkg;
 
     function crl_result_t reject(crl_book_msg_t msg, crl_reason_e reason, bit free_slot);
       crl_result_t result;
-      result                = blank(msg.instrument);
-      result.kind           = ResReject;
-      result.reason         = reason;
-      result.order_id       = msg.order_id;
-      result.order_session  = msg.session;
-      result.flags.last     = 1'b1;
-      result.pool_op        = free_slot ? PoolFree : PoolNone;
+      result               = blank(msg.instrument);
+      result.kind          = ResReject;
+      result.reason        = reason;
+      result.order_id      = msg.order_id;
+      result.order_session = msg.session;
+      result.flags.last    = 1'b1;
+      result.pool_op       = free_slot ? PoolFree : PoolNone;
       if (free_slot) release_slot(msg.order_id);
       return result;
     endfunction
@@ -169,9 +169,9 @@ package crl_book_model_pkg;
     // Matching of an aggressor, then its remainder
     // ------------------------------------------------------------------------
 
-    function void match_and_rest(crl_book_msg_t msg, order_s agg, int unsigned quantity,
-                                 bit market, bit immediate, bit modify, int unsigned limit,
-                                 bit band_active, ref crl_result_t results[$]);
+    function void match_and_rest(crl_book_msg_t msg, order_s agg, int unsigned quantity, bit market,
+                                 bit immediate, bit modify, int unsigned limit, bit band_active,
+                                 ref crl_result_t results[$]);
       int unsigned remaining;
       bit          stopped_at_limit;
       int unsigned opp_tick;
@@ -250,27 +250,27 @@ package crl_book_model_pkg;
 
       if (market || immediate) begin
         crl_result_t result;
-        result               = blank(agg.inst);
-        result.kind          = ResCancel;
+        result = blank(agg.inst);
+        result.kind = ResCancel;
         result.reason        = !market ? RsnIocRemainder :
                                (band_active && stopped_at_limit) ? RsnBandRemainder :
                                RsnMarketRemainder;
-        result.order_id      = agg.id;
+        result.order_id = agg.id;
         result.order_session = agg.session;
-        result.price         = agg.price;
-        result.quantity      = remaining;
-        result.flags.side    = agg.side;
-        result.flags.last    = 1'b1;
-        result.pool_op       = PoolFree;
+        result.price = agg.price;
+        result.quantity = remaining;
+        result.flags.side = agg.side;
+        result.flags.last = 1'b1;
+        result.pool_op = PoolFree;
         results.push_back(result);
         release_slot(agg.id);
       end else begin
         crl_result_t result;
         int unsigned slot;
-        slot        = slot_of(agg.id);
-        agg.tick    = limit;
-        agg.visible = (agg.peak != 0 && agg.peak < remaining) ? agg.peak : remaining;
-        agg.hidden  = remaining - agg.visible;
+        slot         = slot_of(agg.id);
+        agg.tick     = limit;
+        agg.visible  = (agg.peak != 0 && agg.peak < remaining) ? agg.peak : remaining;
+        agg.hidden   = remaining - agg.visible;
         orders[slot] = agg;
         levels[level_key(agg.inst, agg.side, limit)].push_back(slot);
         if (!modify) sessions[agg.session].push_back(slot);
@@ -303,10 +303,9 @@ package crl_book_model_pkg;
     function void process(crl_book_msg_t msg, ref crl_result_t results[$]);
       results.delete();
       unique case (msg.kind)
-        BkNew:         process_new(msg, results);
-        BkCancel,
-        BkModify:      process_named(msg, results);
-        BkMassSession: process_mass(msg, results);
+        BkNew:              process_new(msg, results);
+        BkCancel, BkModify: process_named(msg, results);
+        BkMassSession:      process_mass(msg, results);
         BkState: begin
           crl_result_t result;
           state[msg.instrument] = msg.state;
@@ -326,7 +325,7 @@ package crl_book_model_pkg;
           result.flags.last         = 1'b1;
           results.push_back(result);
         end
-        default: $fatal(1, "model: message kind %0d not modelled", msg.kind);
+        default:            $fatal(1, "model: message kind %0d not modelled", msg.kind);
       endcase
     endfunction
 
@@ -368,7 +367,7 @@ package crl_book_model_pkg;
       end
 
       crossing = st == StateContinuous && best(msg.instrument, !msg.side, best_tick) &&
-                 crosses(msg.side, best_tick, limit);
+          crosses(msg.side, best_tick, limit);
       if (msg.post_only && crossing) begin
         results.push_back(reject(msg, RsnPostOnlyCross, 1'b1));
         return;
@@ -383,8 +382,7 @@ package crl_book_model_pkg;
       agg.session   = msg.session;
       agg.group     = msg.stp_group;
       agg.post_only = msg.post_only;
-      match_and_rest(msg, agg, msg.quantity, market, immediate, 1'b0, limit, band_active,
-                     results);
+      match_and_rest(msg, agg, msg.quantity, market, immediate, 1'b0, limit, band_active, results);
     endfunction
 
     function void process_named(crl_book_msg_t msg, ref crl_result_t results[$]);
@@ -405,8 +403,8 @@ package crl_book_model_pkg;
         return;
       end
 
-      target = orders[slot];
-      leaves = target.visible + target.hidden;
+      target                   = orders[slot];
+      leaves                   = target.visible + target.hidden;
 
       result                   = blank(msg.instrument);
       result.order_id          = msg.order_id;
@@ -438,14 +436,14 @@ package crl_book_model_pkg;
 
       if (msg.tick == target.tick && msg.quantity <= leaves) begin
         int unsigned new_visible;
-        new_visible           = (target.visible < msg.quantity) ? target.visible : msg.quantity;
-        orders[slot].visible  = new_visible;
-        orders[slot].hidden   = msg.quantity - new_visible;
-        result.kind           = ResReduce;
-        result.quantity       = leaves - msg.quantity;
-        result.leaves         = msg.quantity;
-        result.display        = new_visible;
-        result.flags.last     = 1'b1;
+        new_visible          = (target.visible < msg.quantity) ? target.visible : msg.quantity;
+        orders[slot].visible = new_visible;
+        orders[slot].hidden  = msg.quantity - new_visible;
+        result.kind          = ResReduce;
+        result.quantity      = leaves - msg.quantity;
+        result.leaves        = msg.quantity;
+        result.display       = new_visible;
+        result.flags.last    = 1'b1;
         results.push_back(result);
         return;
       end
@@ -461,9 +459,8 @@ package crl_book_model_pkg;
           results.push_back(reject(msg, RsnPriceBand, 1'b0));
           return;
         end
-        crossing = state[msg.instrument] == StateContinuous &&
-                   best(msg.instrument, !target.side, best_tick) &&
-                   crosses(target.side, best_tick, msg.tick);
+        crossing = state[msg.instrument] == StateContinuous && best(
+            msg.instrument, !target.side, best_tick) && crosses(target.side, best_tick, msg.tick);
         if (target.post_only && crossing) begin
           results.push_back(reject(msg, RsnPostOnlyCross, 1'b0));
           return;
@@ -476,8 +473,7 @@ package crl_book_model_pkg;
         remove_from_level(slot);
 
         target.price = msg.price;
-        match_and_rest(msg, target, msg.quantity, 1'b0, 1'b0, 1'b1, msg.tick, band_active,
-                       results);
+        match_and_rest(msg, target, msg.quantity, 1'b0, 1'b0, 1'b1, msg.tick, band_active, results);
       end
     endfunction
 
@@ -489,8 +485,8 @@ package crl_book_model_pkg;
         while (sessions[msg.session].size() != 0) begin
           int unsigned slot;
           order_s      target;
-          slot   = sessions[msg.session].pop_front();
-          target = orders[slot];
+          slot                     = sessions[msg.session].pop_front();
+          target                   = orders[slot];
           result                   = blank(target.inst);
           result.kind              = ResCancel;
           result.reason            = RsnMassCancel;

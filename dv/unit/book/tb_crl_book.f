@@ -6,3 +6,5 @@ rtl/crl_pkg.sv
 -f rtl/auction/crl_auction.f
 dv/unit/book/crl_book_model_pkg.sv
 dv/unit/book/tb_crl_book.sv
+dv/unit/book/tb_crl_book_default.sv
+dv/unit/book/tb_crl_book_lean.sv

@@ -4,19 +4,20 @@
 // ============================================================================
 
 module tb_crl_book #(
-  parameter crl_pkg::crl_cfg_t Cfg = crl_pkg::CfgSmall
+    parameter crl_pkg::crl_cfg_t Cfg = crl_pkg::CfgSmall
 );
 
   import crl_pkg::*;
   import crl_book_model_pkg::*;
 
-  localparam int unsigned IdSlotBits     = id_slot_w(Cfg);
-  localparam int unsigned WindowSize     = 4;
-  localparam int unsigned SettleCycles   = 12;
-  localparam int unsigned WatchdogIdle   = 20_000;
-  localparam int unsigned PriceBase      = 1000;
-  localparam int unsigned PriceStep      = 5;
+  localparam int unsigned IdSlotBits = id_slot_w(Cfg);
+  localparam int unsigned WindowSize = 4;
+  localparam int unsigned SettleCycles = 12;
+  localparam int unsigned WatchdogIdle = 20_000;
+  localparam int unsigned PriceBase = 1000;
+  localparam int unsigned PriceStep = 5;
   localparam int unsigned MaxResultsPark = 2;
+  localparam int unsigned InitCycles = init_walk_cycles(Cfg);
 
   logic        clk = 1'b0;
   logic        rst_n = 1'b0;
@@ -41,7 +42,7 @@ module tb_crl_book #(
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle - last_progress > WatchdogIdle) begin
+    if (cycle - last_progress > longint'(WatchdogIdle + (pool_init_done ? 0 : InitCycles))) begin
       $fatal(1, "tb_crl_book: watchdog expired at cycle %0d", cycle);
     end
   end
@@ -50,241 +51,241 @@ module tb_crl_book #(
   // Units under test
   // --------------------------------------------------------------------------
 
-  logic                  issue_valid;
-  logic                  issue_ready;
-  crl_issue_t            issue;
-  logic                  finish_valid;
-  crl_finish_t           finish;
-  logic                  book_idle;
-  logic [RobW-1:0]       rob_head;
-  logic                  result_valid;
-  crl_rob_result_t       result;
-  logic                  result_stall;
+  logic                                           issue_valid;
+  logic                                           issue_ready;
+  crl_issue_t                                     issue;
+  logic                                           finish_valid;
+  crl_finish_t                                    finish;
+  logic                                           book_idle;
+  logic             [        RobW-1:0]            rob_head;
+  logic                                           result_valid;
+  crl_rob_result_t                                result;
+  logic                                           result_stall;
 
-  logic                  dyn_read;
-  logic [InstW-1:0]      dyn_read_index;
-  crl_inst_dyn_t         dyn_read_data;
-  logic                  dyn_write;
-  logic [InstW-1:0]      dyn_write_index;
-  crl_inst_dyn_t         dyn_write_data;
+  logic                                           dyn_read;
+  logic             [       InstW-1:0]            dyn_read_index;
+  crl_inst_dyn_t                                  dyn_read_data;
+  logic                                           dyn_write;
+  logic             [       InstW-1:0]            dyn_write_index;
+  crl_inst_dyn_t                                  dyn_write_data;
 
-  logic                  order_req;
-  logic                  order_we;
-  logic [SlotW-1:0]      order_addr;
-  crl_order_t            order_wdata;
-  crl_order_t            order_rdata;
-  logic                  next_req;
-  logic                  next_we;
-  logic [SlotW-1:0]      next_addr;
-  logic [SlotW-1:0]      next_wdata;
-  logic [SlotW-1:0]      next_rdata;
-  logic                  prev_req;
-  logic                  prev_we;
-  logic [SlotW-1:0]      prev_addr;
-  logic [SlotW-1:0]      prev_wdata;
-  logic [SlotW-1:0]      prev_rdata;
-  logic                  session_head_read;
-  logic [SessionW-1:0]   session_head_index;
-  logic                  session_head_valid;
-  logic [SlotW-1:0]      session_head;
-  logic                  session_next_read;
-  logic [SlotW-1:0]      session_next_index;
-  logic                  session_next_valid;
-  logic [SlotW-1:0]      session_next;
+  logic                                           order_req;
+  logic                                           order_we;
+  logic             [       SlotW-1:0]            order_addr;
+  crl_order_t                                     order_wdata;
+  crl_order_t                                     order_rdata;
+  logic                                           next_req;
+  logic                                           next_we;
+  logic             [       SlotW-1:0]            next_addr;
+  logic             [       SlotW-1:0]            next_wdata;
+  logic             [       SlotW-1:0]            next_rdata;
+  logic                                           prev_req;
+  logic                                           prev_we;
+  logic             [       SlotW-1:0]            prev_addr;
+  logic             [       SlotW-1:0]            prev_wdata;
+  logic             [       SlotW-1:0]            prev_rdata;
+  logic                                           session_head_read;
+  logic             [    SessionW-1:0]            session_head_index;
+  logic                                           session_head_valid;
+  logic             [       SlotW-1:0]            session_head;
+  logic                                           session_next_read;
+  logic             [       SlotW-1:0]            session_next_index;
+  logic                                           session_next_valid;
+  logic             [       SlotW-1:0]            session_next;
 
-  logic                  level_req;
-  logic                  level_we;
-  logic [InstW:0]        level_row;
-  logic [TickW-1:0]      level_tick;
-  crl_level_t            level_wdata;
-  crl_level_t            level_rdata;
-  logic                  bitmap_read;
-  logic [InstW:0]        bitmap_read_row;
-  logic [Cfg.NumTicks-1:0] bitmap_read_data;
-  logic                  bitmap_write;
-  logic [InstW:0]        bitmap_write_row;
-  logic [Cfg.NumTicks-1:0] bitmap_write_data;
-  logic                  ffs_request;
-  logic                  ffs_highest;
-  logic [Cfg.NumTicks-1:0] ffs_bits;
-  logic                  ffs_valid;
-  logic                  ffs_found;
-  logic [TickW-1:0]      ffs_index;
+  logic                                           level_req;
+  logic                                           level_we;
+  logic             [         InstW:0]            level_row;
+  logic             [       TickW-1:0]            level_tick;
+  crl_level_t                                     level_wdata;
+  crl_level_t                                     level_rdata;
+  logic                                           bitmap_read;
+  logic             [         InstW:0]            bitmap_read_row;
+  logic             [Cfg.NumTicks-1:0]            bitmap_read_data;
+  logic                                           bitmap_write;
+  logic             [         InstW:0]            bitmap_write_row;
+  logic             [Cfg.NumTicks-1:0]            bitmap_write_data;
+  logic                                           ffs_request;
+  logic                                           ffs_highest;
+  logic             [Cfg.NumTicks-1:0]            ffs_bits;
+  logic                                           ffs_valid;
+  logic                                           ffs_found;
+  logic             [       TickW-1:0]            ffs_index;
 
-  logic                  auction_request;
-  logic                  auction_totals;
-  crl_auction_ctx_t      auction_ctx_out;
-  logic [TickW-1:0]      auction_ref_tick;
-  logic [1:0]            auction_tick_valid;
-  logic [1:0][TickW-1:0] auction_tick;
-  logic [1:0][47:0]      auction_buy_qty;
-  logic [1:0][47:0]      auction_sell_qty;
-  logic                  auction_valid;
-  crl_auction_ctx_t      auction_ctx_in;
-  crl_events_t           match_events;
+  logic                                           auction_request;
+  logic                                           auction_totals;
+  crl_auction_ctx_t                               auction_ctx_out;
+  logic             [       TickW-1:0]            auction_ref_tick;
+  logic             [             1:0]            auction_tick_valid;
+  logic             [             1:0][TickW-1:0] auction_tick;
+  logic             [             1:0][     47:0] auction_buy_qty;
+  logic             [             1:0][     47:0] auction_sell_qty;
+  logic                                           auction_valid;
+  crl_auction_ctx_t                               auction_ctx_in;
+  crl_events_t                                    match_events;
 
-  logic                  pool_init_done;
-  logic                  ladder_init_done;
-  logic                  alloc_valid;
-  logic [OrderIdW-1:0]   alloc_id;
-  logic                  alloc_pop;
-  logic                  retire_valid;
-  logic                  retire_ready;
-  crl_retire_t           retire;
+  logic                                           pool_init_done;
+  logic                                           ladder_init_done;
+  logic                                           alloc_valid;
+  logic             [    OrderIdW-1:0]            alloc_id;
+  logic                                           alloc_pop;
+  logic                                           retire_valid;
+  logic                                           retire_ready;
+  crl_retire_t                                    retire;
 
   crl_match #(
-    .Cfg(Cfg)
+      .Cfg(Cfg)
   ) u_match (
-    .clk_i               (clk),
-    .rst_ni              (rst_n),
-    .issue_valid_i       (issue_valid),
-    .issue_ready_o       (issue_ready),
-    .issue_i             (issue),
-    .finish_valid_o      (finish_valid),
-    .finish_o            (finish),
-    .book_idle_o         (book_idle),
-    .rob_head_i          (rob_head),
-    .result_valid_o      (result_valid),
-    .result_o            (result),
-    .result_stall_i      (result_stall),
-    .dyn_read_o          (dyn_read),
-    .dyn_read_index_o    (dyn_read_index),
-    .dyn_read_data_i     (dyn_read_data),
-    .dyn_write_o         (dyn_write),
-    .dyn_write_index_o   (dyn_write_index),
-    .dyn_write_data_o    (dyn_write_data),
-    .order_req_o         (order_req),
-    .order_we_o          (order_we),
-    .order_addr_o        (order_addr),
-    .order_wdata_o       (order_wdata),
-    .order_rdata_i       (order_rdata),
-    .next_req_o          (next_req),
-    .next_we_o           (next_we),
-    .next_addr_o         (next_addr),
-    .next_wdata_o        (next_wdata),
-    .next_rdata_i        (next_rdata),
-    .prev_req_o          (prev_req),
-    .prev_we_o           (prev_we),
-    .prev_addr_o         (prev_addr),
-    .prev_wdata_o        (prev_wdata),
-    .prev_rdata_i        (prev_rdata),
-    .session_head_read_o (session_head_read),
-    .session_head_index_o(session_head_index),
-    .session_head_valid_i(session_head_valid),
-    .session_head_i      (session_head),
-    .session_next_read_o (session_next_read),
-    .session_next_index_o(session_next_index),
-    .session_next_valid_i(session_next_valid),
-    .session_next_i      (session_next),
-    .level_req_o         (level_req),
-    .level_we_o          (level_we),
-    .level_row_o         (level_row),
-    .level_tick_o        (level_tick),
-    .level_wdata_o       (level_wdata),
-    .level_rdata_i       (level_rdata),
-    .bitmap_read_o       (bitmap_read),
-    .bitmap_read_row_o   (bitmap_read_row),
-    .bitmap_read_data_i  (bitmap_read_data),
-    .bitmap_write_o      (bitmap_write),
-    .bitmap_write_row_o  (bitmap_write_row),
-    .bitmap_write_data_o (bitmap_write_data),
-    .ffs_valid_o         (ffs_request),
-    .ffs_highest_o       (ffs_highest),
-    .ffs_bits_o          (ffs_bits),
-    .ffs_valid_i         (ffs_valid),
-    .ffs_found_i         (ffs_found),
-    .ffs_index_i         (ffs_index),
-    .auction_valid_o     (auction_request),
-    .auction_totals_o    (auction_totals),
-    .auction_ctx_o       (auction_ctx_out),
-    .auction_ref_tick_o  (auction_ref_tick),
-    .auction_tick_valid_o(auction_tick_valid),
-    .auction_tick_o      (auction_tick),
-    .auction_buy_qty_o   (auction_buy_qty),
-    .auction_sell_qty_o  (auction_sell_qty),
-    .auction_valid_i     (auction_valid),
-    .auction_ctx_i       (auction_ctx_in),
-    .events_o            (match_events)
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .issue_valid_i       (issue_valid),
+      .issue_ready_o       (issue_ready),
+      .issue_i             (issue),
+      .finish_valid_o      (finish_valid),
+      .finish_o            (finish),
+      .book_idle_o         (book_idle),
+      .rob_head_i          (rob_head),
+      .result_valid_o      (result_valid),
+      .result_o            (result),
+      .result_stall_i      (result_stall),
+      .dyn_read_o          (dyn_read),
+      .dyn_read_index_o    (dyn_read_index),
+      .dyn_read_data_i     (dyn_read_data),
+      .dyn_write_o         (dyn_write),
+      .dyn_write_index_o   (dyn_write_index),
+      .dyn_write_data_o    (dyn_write_data),
+      .order_req_o         (order_req),
+      .order_we_o          (order_we),
+      .order_addr_o        (order_addr),
+      .order_wdata_o       (order_wdata),
+      .order_rdata_i       (order_rdata),
+      .next_req_o          (next_req),
+      .next_we_o           (next_we),
+      .next_addr_o         (next_addr),
+      .next_wdata_o        (next_wdata),
+      .next_rdata_i        (next_rdata),
+      .prev_req_o          (prev_req),
+      .prev_we_o           (prev_we),
+      .prev_addr_o         (prev_addr),
+      .prev_wdata_o        (prev_wdata),
+      .prev_rdata_i        (prev_rdata),
+      .session_head_read_o (session_head_read),
+      .session_head_index_o(session_head_index),
+      .session_head_valid_i(session_head_valid),
+      .session_head_i      (session_head),
+      .session_next_read_o (session_next_read),
+      .session_next_index_o(session_next_index),
+      .session_next_valid_i(session_next_valid),
+      .session_next_i      (session_next),
+      .level_req_o         (level_req),
+      .level_we_o          (level_we),
+      .level_row_o         (level_row),
+      .level_tick_o        (level_tick),
+      .level_wdata_o       (level_wdata),
+      .level_rdata_i       (level_rdata),
+      .bitmap_read_o       (bitmap_read),
+      .bitmap_read_row_o   (bitmap_read_row),
+      .bitmap_read_data_i  (bitmap_read_data),
+      .bitmap_write_o      (bitmap_write),
+      .bitmap_write_row_o  (bitmap_write_row),
+      .bitmap_write_data_o (bitmap_write_data),
+      .ffs_valid_o         (ffs_request),
+      .ffs_highest_o       (ffs_highest),
+      .ffs_bits_o          (ffs_bits),
+      .ffs_valid_i         (ffs_valid),
+      .ffs_found_i         (ffs_found),
+      .ffs_index_i         (ffs_index),
+      .auction_valid_o     (auction_request),
+      .auction_totals_o    (auction_totals),
+      .auction_ctx_o       (auction_ctx_out),
+      .auction_ref_tick_o  (auction_ref_tick),
+      .auction_tick_valid_o(auction_tick_valid),
+      .auction_tick_o      (auction_tick),
+      .auction_buy_qty_o   (auction_buy_qty),
+      .auction_sell_qty_o  (auction_sell_qty),
+      .auction_valid_i     (auction_valid),
+      .auction_ctx_i       (auction_ctx_in),
+      .events_o            (match_events)
   );
 
   crl_order_pool #(
-    .Cfg(Cfg)
+      .Cfg(Cfg)
   ) u_order_pool (
-    .clk_i               (clk),
-    .rst_ni              (rst_n),
-    .init_done_o         (pool_init_done),
-    .alloc_valid_o       (alloc_valid),
-    .alloc_id_o          (alloc_id),
-    .alloc_pop_i         (alloc_pop),
-    .order_req_i         (order_req),
-    .order_we_i          (order_we),
-    .order_addr_i        (order_addr),
-    .order_wdata_i       (order_wdata),
-    .order_rdata_o       (order_rdata),
-    .next_req_i          (next_req),
-    .next_we_i           (next_we),
-    .next_addr_i         (next_addr),
-    .next_wdata_i        (next_wdata),
-    .next_rdata_o        (next_rdata),
-    .prev_req_i          (prev_req),
-    .prev_we_i           (prev_we),
-    .prev_addr_i         (prev_addr),
-    .prev_wdata_i        (prev_wdata),
-    .prev_rdata_o        (prev_rdata),
-    .session_head_read_i (session_head_read),
-    .session_head_index_i(session_head_index),
-    .session_head_valid_o(session_head_valid),
-    .session_head_o      (session_head),
-    .session_next_read_i (session_next_read),
-    .session_next_index_i(session_next_index),
-    .session_next_valid_o(session_next_valid),
-    .session_next_o      (session_next),
-    .retire_valid_i      (retire_valid),
-    .retire_ready_o      (retire_ready),
-    .retire_i            (retire)
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .init_done_o         (pool_init_done),
+      .alloc_valid_o       (alloc_valid),
+      .alloc_id_o          (alloc_id),
+      .alloc_pop_i         (alloc_pop),
+      .order_req_i         (order_req),
+      .order_we_i          (order_we),
+      .order_addr_i        (order_addr),
+      .order_wdata_i       (order_wdata),
+      .order_rdata_o       (order_rdata),
+      .next_req_i          (next_req),
+      .next_we_i           (next_we),
+      .next_addr_i         (next_addr),
+      .next_wdata_i        (next_wdata),
+      .next_rdata_o        (next_rdata),
+      .prev_req_i          (prev_req),
+      .prev_we_i           (prev_we),
+      .prev_addr_i         (prev_addr),
+      .prev_wdata_i        (prev_wdata),
+      .prev_rdata_o        (prev_rdata),
+      .session_head_read_i (session_head_read),
+      .session_head_index_i(session_head_index),
+      .session_head_valid_o(session_head_valid),
+      .session_head_o      (session_head),
+      .session_next_read_i (session_next_read),
+      .session_next_index_i(session_next_index),
+      .session_next_valid_o(session_next_valid),
+      .session_next_o      (session_next),
+      .retire_valid_i      (retire_valid),
+      .retire_ready_o      (retire_ready),
+      .retire_i            (retire)
   );
 
   crl_ladder #(
-    .Cfg(Cfg)
+      .Cfg(Cfg)
   ) u_ladder (
-    .clk_i              (clk),
-    .rst_ni             (rst_n),
-    .init_done_o        (ladder_init_done),
-    .level_req_i        (level_req),
-    .level_we_i         (level_we),
-    .level_row_i        (level_row),
-    .level_tick_i       (level_tick),
-    .level_wdata_i      (level_wdata),
-    .level_rdata_o      (level_rdata),
-    .bitmap_read_i      (bitmap_read),
-    .bitmap_read_row_i  (bitmap_read_row),
-    .bitmap_read_data_o (bitmap_read_data),
-    .bitmap_write_i     (bitmap_write),
-    .bitmap_write_row_i (bitmap_write_row),
-    .bitmap_write_data_i(bitmap_write_data),
-    .ffs_valid_i        (ffs_request),
-    .ffs_highest_i      (ffs_highest),
-    .ffs_bits_i         (ffs_bits),
-    .ffs_valid_o        (ffs_valid),
-    .ffs_found_o        (ffs_found),
-    .ffs_index_o        (ffs_index)
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .init_done_o        (ladder_init_done),
+      .level_req_i        (level_req),
+      .level_we_i         (level_we),
+      .level_row_i        (level_row),
+      .level_tick_i       (level_tick),
+      .level_wdata_i      (level_wdata),
+      .level_rdata_o      (level_rdata),
+      .bitmap_read_i      (bitmap_read),
+      .bitmap_read_row_i  (bitmap_read_row),
+      .bitmap_read_data_o (bitmap_read_data),
+      .bitmap_write_i     (bitmap_write),
+      .bitmap_write_row_i (bitmap_write_row),
+      .bitmap_write_data_i(bitmap_write_data),
+      .ffs_valid_i        (ffs_request),
+      .ffs_highest_i      (ffs_highest),
+      .ffs_bits_i         (ffs_bits),
+      .ffs_valid_o        (ffs_valid),
+      .ffs_found_o        (ffs_found),
+      .ffs_index_o        (ffs_index)
   );
 
   crl_auction #(
-    .Cfg(Cfg)
+      .Cfg(Cfg)
   ) u_auction (
-    .clk_i       (clk),
-    .rst_ni      (rst_n),
-    .step_valid_i(auction_request),
-    .totals_i    (auction_totals),
-    .ctx_i       (auction_ctx_out),
-    .ref_tick_i  (auction_ref_tick),
-    .tick_valid_i(auction_tick_valid),
-    .tick_i      (auction_tick),
-    .buy_qty_i   (auction_buy_qty),
-    .sell_qty_i  (auction_sell_qty),
-    .step_valid_o(auction_valid),
-    .ctx_o       (auction_ctx_in)
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .step_valid_i(auction_request),
+      .totals_i    (auction_totals),
+      .ctx_i       (auction_ctx_out),
+      .ref_tick_i  (auction_ref_tick),
+      .tick_valid_i(auction_tick_valid),
+      .tick_i      (auction_tick),
+      .buy_qty_i   (auction_buy_qty),
+      .sell_qty_i  (auction_sell_qty),
+      .step_valid_o(auction_valid),
+      .ctx_o       (auction_ctx_in)
   );
 
   // --------------------------------------------------------------------------
@@ -313,14 +314,17 @@ module tb_crl_book #(
     crl_result_t   expected[$];
   } entry_t;
 
-  entry_t              window[$];
-  crl_book_model       model;
-  logic [RobW-1:0]     next_rob = '0;
-  longint unsigned     next_gseq = 1;
-  int unsigned         released = 0;
-  int unsigned         retired = 0;
-  longint              result_cycles[$];
-  int unsigned         fills_seen = 0;
+  entry_t                     window           [$];
+  crl_book_model              model;
+  logic            [RobW-1:0] next_rob = '0;
+  longint unsigned            next_gseq = 1;
+  int unsigned                released = 0;
+  int unsigned                retired = 0;
+  longint                     result_cycles    [$];
+  int unsigned                fills_seen = 0;
+  int unsigned                parks_seen = 0;
+  int unsigned                refills_seen = 0;
+  int unsigned                reasons_seen     [int unsigned];
 
   function automatic int find_entry(logic [RobW-1:0] rob);
     foreach (window[index]) begin
@@ -331,7 +335,9 @@ module tb_crl_book #(
 
   assign rob_head = (window.size() != 0) ? window[0].msg.rob_index : next_rob;
 
-  always @(posedge clk) if ($test$plusargs("trace") && alloc_pop) $display("[%0d] pop %0h hw %0d", cycle, alloc_id, u_order_pool.u_free.high_water_q);
+  always @(posedge clk)
+    if ($test$plusargs("trace") && alloc_pop)
+      $display("[%0d] pop %0h hw %0d", cycle, alloc_id, u_order_pool.u_free.high_water_q);
 
   // Results and finishes
   always @(posedge clk) begin
@@ -351,6 +357,11 @@ module tb_crl_book #(
       end
       result_cycles.push_back(cycle);
       if (result.result.kind == ResFill) fills_seen++;
+      if (result.result.flags.refill) refills_seen++;
+      if (result.result.reason != 0) begin
+        if (!reasons_seen.exists(result.result.reason)) reasons_seen[result.result.reason] = 0;
+        reasons_seen[result.result.reason]++;
+      end
       last_progress = cycle;
     end
     if (rst_n && finish_valid) begin
@@ -360,6 +371,7 @@ module tb_crl_book #(
         $error("finish for rob %0d with no entry", finish.rob_index);
         errors++;
       end else if (finish.park) begin
+        parks_seen++;
         window[index].parked = 1'b1;
         window[index].issued = 1'b0;
         window[index].ctx    = finish.ctx;
@@ -377,8 +389,8 @@ module tb_crl_book #(
       bit blocked;
       if (window[index].issued || window[index].finished || window[index].front_done ||
           window[index].parked) begin
-        if (window[index].msg.barrier && !window[index].finished &&
-            !window[index].front_done) return -1;
+        if (window[index].msg.barrier && !window[index].finished && !window[index].front_done)
+          return -1;
         continue;
       end
       if (window[index].msg.barrier) begin
@@ -387,7 +399,8 @@ module tb_crl_book #(
       blocked = 1'b0;
       for (int older = 0; older < index; older++) begin
         if (!window[older].finished && !window[older].front_done &&
-            window[older].msg.instrument == window[index].msg.instrument) blocked = 1'b1;
+            window[older].msg.instrument == window[index].msg.instrument)
+          blocked = 1'b1;
       end
       if (!blocked) return index;
     end
@@ -436,11 +449,11 @@ module tb_crl_book #(
     head = window[0];
     foreach (head.got[index]) begin
       while ($urandom_range(99) < retire_delay_percent) step();
-      retire_valid        = 1'b1;
-      retire.result       = head.got[index];
-      retire.first        = index == 0;
-      retire.last         = index == head.got.size() - 1;
-      retire.gseq         = head.msg.gseq;
+      retire_valid  = 1'b1;
+      retire.result = head.got[index];
+      retire.first  = index == 0;
+      retire.last   = index == head.got.size() - 1;
+      retire.gseq   = head.msg.gseq;
       @(posedge clk);
       while (!retire_ready) @(posedge clk);
       @(negedge clk);
@@ -461,18 +474,32 @@ module tb_crl_book #(
   endfunction
 
   function automatic string show(crl_result_t value);
-    return $sformatf({"kind %0d reason %0h inst %0d id %0h sess %0d contra %0h/%0d price %0d ",
-                      "qty %0d leaves %0d contra_leaves %0d display %0d flags %b pool %0d free %0d"},
-                     int'(value.kind), value.reason, value.instrument, value.order_id,
-                     value.order_session, value.contra_id, value.contra_session, value.price,
-                     value.quantity, value.leaves, value.contra_leaves, value.display,
-                     value.flags, value.pool_op, value.free_contra);
+    return $sformatf(
+        {
+          "kind %0d reason %0h inst %0d id %0h sess %0d contra %0h/%0d price %0d ",
+          "qty %0d leaves %0d contra_leaves %0d display %0d flags %b pool %0d free %0d"
+        },
+        int'(value.kind),
+        value.reason,
+        value.instrument,
+        value.order_id,
+        value.order_session,
+        value.contra_id,
+        value.contra_session,
+        value.price,
+        value.quantity,
+        value.leaves,
+        value.contra_leaves,
+        value.display,
+        value.flags,
+        value.pool_op,
+        value.free_contra
+    );
   endfunction
 
   function automatic void compare(entry_t entry);
     int unsigned count;
-    count = (entry.got.size() > entry.expected.size()) ? entry.got.size() :
-            entry.expected.size();
+    count = (entry.got.size() > entry.expected.size()) ? entry.got.size() : entry.expected.size();
     for (int unsigned index = 0; index < count; index++) begin
       crl_result_t got;
       crl_result_t want;
@@ -499,7 +526,7 @@ module tb_crl_book #(
   // --------------------------------------------------------------------------
 
   task automatic release_message(crl_book_msg_t msg);
-    entry_t entry;
+    entry_t      entry;
     int unsigned expected_id;
     bit          model_has;
 
@@ -533,7 +560,8 @@ module tb_crl_book #(
           errors++;
         end
         msg.order_id = alloc_id;
-        if ($test$plusargs("trace")) $display("[%0d] alloc %0h for gseq %0d", cycle, alloc_id, msg.gseq);
+        if ($test$plusargs("trace"))
+          $display("[%0d] alloc %0h for gseq %0d", cycle, alloc_id, msg.gseq);
         alloc_pop = 1'b1;
         step();
         alloc_pop = 1'b0;
@@ -565,6 +593,21 @@ module tb_crl_book #(
     released++;
   endtask
 
+  // The model's first expected result of the message released last
+  crl_result_t last_expected[$];
+
+  task automatic expect_first(crl_res_kind_e kind, crl_reason_e reason, string what);
+    if (window.size() == 0) return;
+    last_expected = window[window.size()-1].expected;
+    if (last_expected.size() == 0 || last_expected[0].kind != kind ||
+        last_expected[0].reason != reason) begin
+      $error("%s: model expects kind %0d reason %0h first", what,
+             (last_expected.size() != 0) ? int'(last_expected[0].kind) : -1,
+             (last_expected.size() != 0) ? last_expected[0].reason : 8'h0);
+      errors++;
+    end
+  endtask
+
   task automatic wait_idle();
     while (window.size() != 0) step();
     repeat (SettleCycles) step();
@@ -574,15 +617,21 @@ module tb_crl_book #(
   // Message builders
   // --------------------------------------------------------------------------
 
+  int unsigned band_instrument = 2;
+  int unsigned band_width = 5;
+
+  function automatic int unsigned band_of(int unsigned inst);
+    return (inst == band_instrument) ? band_width : 0;
+  endfunction
+
   function automatic int unsigned price_of(int unsigned tick);
     return PriceBase + tick * PriceStep;
   endfunction
 
-  function automatic crl_book_msg_t new_order(int unsigned inst, int unsigned session, bit side,
-                                              int unsigned tick, int unsigned quantity,
-                                              crl_ord_type_e ord_type = OrdLimit,
-                                              crl_tif_e tif = TifDay, bit post_only = 1'b0,
-                                              int unsigned aux = 0);
+  function automatic crl_book_msg_t new_order(
+      int unsigned inst, int unsigned session, bit side, int unsigned tick, int unsigned quantity,
+      crl_ord_type_e ord_type = OrdLimit, crl_tif_e tif = TifDay, bit post_only = 1'b0,
+      int unsigned aux = 0);
     crl_book_msg_t msg;
     msg            = '0;
     msg.kind       = BkNew;
@@ -597,6 +646,7 @@ module tb_crl_book #(
     msg.price      = (ord_type == OrdMarket) ? '0 : price_of(tick);
     msg.quantity   = quantity;
     msg.aux_qty    = aux;
+    msg.band_ticks = TickW'(band_of(inst));
     return msg;
   endfunction
 
@@ -612,6 +662,7 @@ module tb_crl_book #(
     msg.tick       = TickW'(tick);
     msg.price      = price_of(tick);
     msg.quantity   = quantity;
+    msg.band_ticks = TickW'(band_of(inst));
     return msg;
   endfunction
 
@@ -638,8 +689,8 @@ module tb_crl_book #(
   // --------------------------------------------------------------------------
 
   localparam int unsigned NumTestInstruments = (Cfg.NumInstruments < 3) ? Cfg.NumInstruments : 3;
-  localparam int unsigned NumTestSessions    = 4;
-  localparam int unsigned MidTick            = Cfg.NumTicks / 2;
+  localparam int unsigned NumTestSessions = 4;
+  localparam int unsigned MidTick = Cfg.NumTicks / 2;
 
   task automatic open_instruments();
     for (int unsigned inst = 0; inst < NumTestInstruments; inst++) begin
@@ -673,27 +724,49 @@ module tb_crl_book #(
       end else if (choice < 60) begin
         release_message(new_order(inst, session, side, tick, quantity, OrdLimit, TifDay, 1'b1));
       end else if (choice < 66 && Cfg.EnIceberg) begin
-        release_message(new_order(inst, session, side, tick, quantity + 10, OrdIceberg, TifDay,
-                                  1'b0, 1 + $urandom_range(5)));
+        release_message(new_order(
+                        inst,
+                        session,
+                        side,
+                        tick,
+                        quantity + 10,
+                        OrdIceberg,
+                        TifDay,
+                        1'b0,
+                        1 + $urandom_range(
+                            5)
+                        ));
       end else if (choice < 80) begin
-        if (model.live_count(inst) != 0 &&
-            model.pick_live(inst, $urandom_range(model.live_count(inst) - 1), target)) begin
+        if (model.live_count(
+                inst
+            ) != 0 && model.pick_live(
+                inst, $urandom_range(model.live_count(inst) - 1), target
+            )) begin
           release_message(named(BkCancel, inst, target.session, target.id));
         end
       end else if (choice < 93) begin
-        if (model.live_count(inst) != 0 &&
-            model.pick_live(inst, $urandom_range(model.live_count(inst) - 1), target)) begin
+        if (model.live_count(
+                inst
+            ) != 0 && model.pick_live(
+                inst, $urandom_range(model.live_count(inst) - 1), target
+            )) begin
           int unsigned new_tick;
           int unsigned new_quantity;
           new_tick     = ($urandom_range(1)) ? target.tick : tick;
           new_quantity = 1 + $urandom_range(target.visible + target.hidden + 5);
-          release_message(named(BkModify, inst, target.session, target.id, new_tick,
-                                new_quantity));
+          release_message(named(BkModify, inst, target.session, target.id, new_tick, new_quantity));
         end
       end else if (choice < 95) begin
         // A named order that does not exist, or an old generation
-        release_message(named(BkCancel, inst, session,
-                              $urandom_range(Cfg.NumOrders - 1) | (($urandom_range(3)) << IdSlotBits)));
+        release_message(named(
+                        BkCancel,
+                        inst,
+                        session,
+                        $urandom_range(
+                            Cfg.NumOrders - 1
+                        ) | (($urandom_range(
+                            3)) << IdSlotBits)
+                        ));
       end else if (choice < 97) begin
         release_message(state_msg(inst, $urandom_range(1) ? StateHalted : StateContinuous));
         release_message(state_msg(inst, StateContinuous));
@@ -710,6 +783,198 @@ module tb_crl_book #(
         release_message(msg);
       end
     end
+  endtask
+
+
+  // --------------------------------------------------------------------------
+  // Directed tests
+  // --------------------------------------------------------------------------
+
+  // Rest enough asks from the middle out to the ladder edge for 100 fills,
+  // then sweep them with one buy and time the fills.
+  task automatic test_sweep();
+    int unsigned placed;
+    int unsigned first_fill;
+    int unsigned fills_before;
+    longint      start_cycle;
+    longint      end_cycle;
+    int unsigned sweep_fills;
+    int unsigned tick;
+
+    stall_percent        = 0;
+    retire_delay_percent = 0;
+    placed               = 0;
+    tick                 = MidTick;
+    while (placed < 100) begin
+      release_message(new_order(0, 1 + placed % 3, SideSell, tick, 1 + placed % 4));
+      placed++;
+      if (placed % 3 == 0) tick = (tick == Cfg.NumTicks - 1) ? MidTick : tick + 1;
+    end
+    // One order sits at the window edge itself
+    release_message(new_order(0, 1, SideSell, Cfg.NumTicks - 1, 2));
+    wait_idle();
+
+    fills_before = fills_seen;
+    first_fill   = result_cycles.size();
+    release_message(new_order(0, 0, SideBuy, 0, 100_000, OrdMarket, TifIoc));
+    wait_idle();
+    sweep_fills = fills_seen - fills_before;
+    if (sweep_fills != 101) begin
+      $error("sweep made %0d fills, expected 101", sweep_fills);
+      errors++;
+    end
+    start_cycle = result_cycles[first_fill];
+    end_cycle   = result_cycles[first_fill+sweep_fills-1];
+    $display("MEASURED sweep_cycles_per_fill %0.2f",
+             real'(end_cycle - start_cycle) / real'(sweep_fills - 1));
+    expect_empty(0, SideSell);
+  endtask
+
+  task automatic expect_empty(int unsigned inst, bit side);
+    int unsigned tick;
+    if (model.best(inst, side, tick)) begin
+      $error("model still holds side %0d of instrument %0d at tick %0d", side, inst, tick);
+      errors++;
+    end
+    if (u_ladder.u_bitmap_ram.gen_array.memory_q[inst*2+side] != '0) begin
+      $error("bitmap row of instrument %0d side %0d is not empty", inst, side);
+      errors++;
+    end
+  endtask
+
+  // Single-op messages on one instrument back to back
+  task automatic test_interval();
+    int unsigned first;
+    int unsigned count;
+    stall_percent        = 0;
+    retire_delay_percent = 0;
+    count                = 200;
+    first                = result_cycles.size();
+    for (int unsigned number = 0; number < count; number++) begin
+      release_message(new_order(
+                      1, number % 4, number % 2, (number % 2) ? MidTick + 4 : MidTick - 4, 5));
+    end
+    wait_idle();
+    $display("MEASURED book_interval_1inst %0.2f",
+             real'(result_cycles[first+count-1] - result_cycles[first]) / real'(count - 1));
+  endtask
+
+  task automatic test_named();
+    order_s      target;
+    int unsigned id;
+
+    // Never-used slot, and a slot field beyond the pool
+    release_message(named(BkCancel, 0, 0, Cfg.NumOrders - 1));
+    expect_first(ResReject, RsnUnknownOrder, "cancel of a never-used slot");
+    release_message(named(BkCancel, 0, 0, (1 << IdSlotBits) - 1));
+    expect_first(ResReject, RsnUnknownOrder, "cancel beyond the pool");
+
+    // Wrong instrument, foreign session, wrong generation, then the real cancel
+    release_message(new_order(0, 2, SideBuy, MidTick - 3, 10));
+    wait_idle();
+    void'(model.pick_live(0, 0, target));
+    id = target.id;
+    release_message(named(BkCancel, 1, 2, id));
+    expect_first(ResReject, RsnWrongInstrument, "cancel naming the wrong instrument");
+    release_message(named(BkCancel, 0, 3, id));
+    expect_first(ResReject, RsnForeignOrder, "cancel of another session's order");
+    release_message(named(BkCancel, 0, 2, id + (1 << IdSlotBits)));
+    expect_first(ResReject, RsnStaleOrder, "cancel with a newer generation");
+    release_message(named(BkCancel, 0, 2, id));
+    expect_first(ResCancel, RsnRequested, "cancel");
+    release_message(named(BkCancel, 0, 2, id));
+    expect_first(ResReject, RsnUnknownOrder, "second cancel");
+    wait_idle();
+  endtask
+
+  // An order ID stays stale after its slot is handed out again
+  task automatic test_stale();
+    int unsigned old_id;
+    order_s      target;
+    release_message(new_order(0, 1, SideBuy, MidTick - 5, 10));
+    wait_idle();
+    void'(model.pick_live(0, 0, target));
+    old_id = target.id;
+    release_message(named(BkCancel, 0, 1, old_id));
+    // Burn through the fresh slots with orders that never rest
+    while (model.high_water < Cfg.NumOrders) begin
+      release_message(new_order(1, 0, SideSell, MidTick + 5, 1, OrdLimit, TifIoc));
+    end
+    release_message(new_order(0, 1, SideBuy, MidTick - 5, 7));
+    wait_idle();
+    release_message(named(BkCancel, 0, 1, old_id));
+    expect_first(ResReject, RsnStaleOrder, "cancel with an old generation");
+    wait_idle();
+  endtask
+
+  // Modify: across the book, and a post-only modify that must keep priority
+  task automatic test_modify();
+    order_s bid;
+    order_s first;
+    release_message(new_order(2, 1, SideBuy, MidTick - 1, 10));
+    release_message(new_order(2, 2, SideSell, MidTick, 10));
+    wait_idle();
+    void'(model.pick_live(2, 0, bid));
+    if (bid.side != SideBuy) void'(model.pick_live(2, 1, bid));
+    release_message(named(BkModify, 2, 1, bid.id, MidTick + 1, 10));
+    expect_first(ResUnlink, RsnNone, "modify across the book");
+    if (last_expected.size() < 2 || last_expected[1].kind != ResFill) begin
+      $error("modify across the book does not trade");
+      errors++;
+    end
+    wait_idle();
+
+    release_message(new_order(2, 1, SideBuy, MidTick - 2, 10, OrdLimit, TifDay, 1'b1));
+    release_message(new_order(2, 3, SideBuy, MidTick - 2, 10));
+    release_message(new_order(2, 2, SideSell, MidTick, 10));
+    wait_idle();
+    void'(model.pick_live(2, 0, first));
+    for (int unsigned pick = 0; pick < model.live_count(2); pick++) begin
+      void'(model.pick_live(2, pick, first));
+      if (first.post_only) break;
+    end
+    release_message(named(BkModify, 2, 1, first.id, MidTick, 10));
+    expect_first(ResReject, RsnPostOnlyCross, "post-only modify across the book");
+    release_message(new_order(2, 2, SideSell, MidTick - 2, 10));
+    if (last_expected.size() != 0);
+    wait_idle();
+  endtask
+
+  // Fill the pool with resting orders; the next order is rejected, not hung
+  task automatic test_exhaust();
+    int unsigned number;
+    number = 0;
+    while (model.high_water < Cfg.NumOrders || model.free_ids.size() != 0) begin
+      release_message(
+          new_order(number % NumTestInstruments, number % 4, SideBuy, MidTick - 1 - number % 8, 1));
+      number++;
+    end
+    release_message(new_order(0, 0, SideBuy, MidTick - 2, 1));
+    expect_first(ResReject, RsnPoolEmpty, "order with the pool exhausted");
+    wait_idle();
+    // A session mass cancel returns slots, after which orders are accepted
+    release_message(mass_msg(1));
+    wait_idle();
+    release_message(new_order(0, 0, SideBuy, MidTick - 2, 1));
+    expect_first(ResPlace, RsnNone, "order after slots are returned");
+    wait_idle();
+  endtask
+
+  // A halt sequenced between two messages on one instrument
+  task automatic test_halt();
+    order_s resting;
+    release_message(new_order(0, 1, SideSell, MidTick + 2, 10));
+    release_message(new_order(0, 2, SideBuy, MidTick + 2, 4));
+    release_message(state_msg(0, StateHalted));
+    release_message(new_order(0, 2, SideBuy, MidTick + 2, 4));
+    expect_first(ResReject, RsnStateForbids, "order after the halt");
+    void'(model.pick_live(0, 0, resting));
+    release_message(named(BkModify, 0, resting.session, resting.id, resting.tick, 1));
+    expect_first(ResReject, RsnStateForbids, "modify while halted");
+    release_message(named(BkCancel, 0, resting.session, resting.id));
+    expect_first(ResCancel, RsnRequested, "cancel while halted");
+    release_message(state_msg(0, StateContinuous));
+    wait_idle();
   endtask
 
   initial begin
@@ -733,13 +998,24 @@ module tb_crl_book #(
 
     open_instruments();
     unique case (test_name)
-      "random": random_traffic(messages);
-      default:  $fatal(1, "unknown test %s", test_name);
+      "random":   random_traffic(messages);
+      "sweep":    test_sweep();
+      "interval": test_interval();
+      "named":    test_named();
+      "stale":    test_stale();
+      "modify":   test_modify();
+      "exhaust":  test_exhaust();
+      "halt":     test_halt();
+      default:    $fatal(1, "unknown test %s", test_name);
     endcase
     wait_idle();
 
     $display("released %0d messages, retired %0d, checked %0d results, %0d fills", released,
              retired, checked_results, fills_seen);
+    $display("parks %0d, refills %0d", parks_seen, refills_seen);
+    foreach (reasons_seen[reason]) begin
+      $display("reason %02h seen %0d times", reason, reasons_seen[reason]);
+    end
     if (errors == 0 && retired == released) begin
       $display("TEST PASSED");
     end else begin
