@@ -288,25 +288,25 @@ module crl_risk #(
     book.gseq       = head.gseq;
     book.session    = SessionW'(header.session);
     book.instrument = InstW'(mass_body.instrument);
-    book.stp_group  = verdict.group;
     book.tick       = verdict.tick;
-    book.band_ticks = verdict.band;
     book.timestamp  = head.frame.timestamp;
     book.kind       = BkNew;
     is_book         = 1'b1;
 
     unique case (msg_type)
       MsgNewOrder: begin
-        book.kind      = BkNew;
-        book.stp_mode  = crl_stp_e'(new_body.stp_mode);
-        book.side      = crl_side_e'(new_body.side);
-        book.ord_type  = crl_ord_type_e'(new_body.ord_type);
-        book.tif       = crl_tif_e'(new_body.tif);
-        book.post_only = new_body.post_only;
-        book.price     = new_body.price;
-        book.quantity  = new_body.quantity;
-        book.aux_qty   = new_body.aux_qty;
-        book.order_id  = alloc_id_i;
+        book.kind       = BkNew;
+        book.stp_mode   = crl_stp_e'(new_body.stp_mode);
+        book.side       = crl_side_e'(new_body.side);
+        book.ord_type   = crl_ord_type_e'(new_body.ord_type);
+        book.tif        = crl_tif_e'(new_body.tif);
+        book.post_only  = new_body.post_only;
+        book.price      = new_body.price;
+        book.quantity   = new_body.quantity;
+        book.aux_qty    = new_body.aux_qty;
+        book.order_id   = alloc_id_i;
+        book.stp_group  = verdict.group;
+        book.band_ticks = verdict.band;
         // A market order with day time in force is taken as immediate or cancel
         if (new_body.ord_type == OrdMarket && new_body.tif == TifDay) begin
           book.tif = TifIoc;
@@ -317,10 +317,12 @@ module crl_risk #(
         book.order_id = modify_body.order_id;
       end
       MsgModify: begin
-        book.kind     = BkModify;
-        book.order_id = modify_body.order_id;
-        book.price    = modify_body.price;
-        book.quantity = modify_body.quantity;
+        book.kind       = BkModify;
+        book.order_id   = modify_body.order_id;
+        book.stp_group  = verdict.group;
+        book.band_ticks = verdict.band;
+        book.price      = modify_body.price;
+        book.quantity   = modify_body.quantity;
       end
       MsgMassCancel: begin
         book.barrier = 1'b1;

@@ -309,14 +309,6 @@ module tb_crl_dispatch #(
           issue_order.push_back(index);
           issue_times.push_back(cycle);
         end
-        if ($test$plusargs("trace"))
-          $display(
-              "%0d issue gseq %0d resume %0d present %0d",
-              cycle,
-              index + 1,
-              issue.resume,
-              msgs[index].present_start
-          );
         msgs[index].state = MsgIssued;
         msgs[index].issues++;
         msgs[index].ops_this_issue = 0;
@@ -334,10 +326,6 @@ module tb_crl_dispatch #(
         fail("finish without a model event");
       end else begin
         finish_at.delete(index);
-        if ($test$plusargs("trace"))
-          $display(
-              "%0d finish gseq %0d park %0d head %0d", cycle, index + 1, finish.park, retired + 1
-          );
         if (finish.park) begin
           msgs[index].state = MsgParked;
           msgs[index].parks++;
