@@ -40,10 +40,12 @@ type
   -- Order: one op. Sweep: an aggressor that fills across levels.
   -- StateChange: a trading state change such as a halt, one op.
   -- MassCancel and Config are barriers. Reject failed in the front.
-  Kind : enum { Order, Sweep, StateChange, MassCancel, Config, Reject };
+  -- PoolWait: a new order that found no free slot in the front.
+  Kind : enum { Order, Sweep, StateChange, MassCancel, Config, Reject, PoolWait };
 
-  -- Parked is a non-head message that has run its two ops
-  Phase : enum { Waiting, Active, Parked, Complete };
+  -- Parked is a non-head message that has run its two ops. FrontWait is an
+  -- order held in the front until it is the head.
+  Phase : enum { FrontWait, Waiting, Active, Parked, Complete };
 
   WindowEntry : record
     serial      : Serial;
@@ -108,7 +110,7 @@ end;
 
 function IsInstrumentMessage(k : Kind) : boolean;
 begin
-  return k = Order | k = Sweep | k = StateChange;
+  return k = Order | k = Sweep | k = StateChange | k = PoolWait;
 end;
 
 function PipeEmpty() : boolean;
@@ -166,6 +168,8 @@ begin
   if !InWindow(e) then return false; end;
   w := window[e];
   switch w.phase
+  case FrontWait:
+    return false;
   case Waiting:
     if IsBarrier(w.kind) then
       return e = head & PipeEmpty();
@@ -335,9 +339,13 @@ end;
 -- Sequencer release
 -- ----------------------------------------------------------------------------
 
+-- The front holds every younger message behind a config barrier until it
+-- retires, and behind an order that waits for a slot.
 function FrontHeld() : boolean;
 begin
-  return exists e : Entry do InWindow(e) & window[e].kind = Config end;
+  return exists e : Entry do
+    InWindow(e) & (window[e].kind = Config | window[e].phase = FrontWait)
+  end;
 end;
 
 procedure Release(k : Kind; i : Instrument);
@@ -356,7 +364,7 @@ begin
   w.inputOut   := false;
   w.resultsOut := 0;
   switch k
-  case Order, StateChange, Config:
+  case Order, StateChange, Config, PoolWait:
     w.opsTotal := 1;
   case Sweep:
     w.opsTotal := SweepOps;
@@ -376,6 +384,9 @@ begin
     w.phase   := Complete;
     w.results := 1;
     w.stored  := 1;
+  end;
+  if k = PoolWait then
+    w.phase := FrontWait;
   end;
   window[e] := w;
   occupied  := occupied + 1;
@@ -401,6 +412,16 @@ begin
   undefine pipe[0].entry;
 
   Retire();
+
+  -- With no slot returned by the time it is the head, the order is rejected
+  if occupied > 0 then
+    if window[head].phase = FrontWait then
+      window[head].phase   := Complete;
+      window[head].results := 1;
+      window[head].stored  := 1;
+    end;
+  end;
+
   if pick != NoIssue then
     IssueOp(pick);
   end;
@@ -447,8 +468,8 @@ endruleset;
 
 ruleset pick : Choice; k : Kind; i : Instrument; drain : FifoCount do
   rule "slot, message released"
-    drain <= fifoCount & PickAllowed(pick) & occupied < MaxInFlight
-    & released < MaxMessages & !FrontHeld() & (IsInstrumentMessage(k) | i = 0)
+    (IsInstrumentMessage(k) | i = 0) & drain <= fifoCount & occupied < MaxInFlight
+    & released < MaxMessages & !FrontHeld() & PickAllowed(pick)
   ==>
   begin
     Slot(pick, true, k, i, drain);
