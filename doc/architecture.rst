@@ -600,8 +600,8 @@ The model has two instruments, a window of three entries, a book pipeline of
 three slots (12 cycles), a retire FIFO of two records and six messages per
 run. One model step is one 4-cycle op slot. The messages are single-op
 orders, three-op sweeps, trading state changes, two-op mass cancels, config
-barriers and front rejects. The following decisions were made where the plan
-was open:
+barriers, front rejects and new orders that find the order pool empty. The
+following decisions were made where the plan was open:
 
 * The scoreboard is released when a message's last op writes, not at retire.
   A trading state change writes the state in its own op.
@@ -614,6 +614,9 @@ was open:
   RTL is this rule with a fixed margin for three ops in flight.
 * A front reject enters the window complete with one stored result.
 * A config barrier holds every younger release until it retires.
+* An order that finds no free slot holds every younger release until it is
+  the head and is then rejected. The case where a slot has been returned by
+  then is an ordinary order at the head and is not modelled separately.
 
 The model found the following:
 
@@ -622,7 +625,8 @@ The model found the following:
   result.
 * Without the two-op park rule, a sweep behind the head has nowhere to put
   its third result while the head's records wait on a full retire FIFO. With
-  the rule, no deadlock remains.
+  the rule, no deadlock remains, including with barriers, config barriers
+  and orders waiting for a slot in the front.
 * A barrier that may issue before it is the head overtakes older messages.
 * When a barrier is the head, the book pipeline is always empty, because
   every older message has retired and every younger one is held. The

@@ -98,7 +98,7 @@ Model              States          8 threads    2 cores      Checks
                                                              session mass cancel, every due message
                                                              released before time advances, every
                                                              run drains, no deadlock
-``crl_dispatch``   450,396         about 30 s   about 95 s   per-instrument order, trading state at
+``crl_dispatch``   545,822         about 40 s   about 90 s   per-instrument order, trading state at
                                                              the sequence point, output order, no
                                                              loss, no duplicate, scoreboard matches
                                                              the window, record slots never
@@ -130,7 +130,8 @@ run. One model step is one 4-cycle op slot. It leaves out the following:
 * the retire FIFO contents, which keep their order by construction and are
   modelled by occupancy only
 * timing inside a slot
-* slot allocation and return
+* slot allocation and return, except the wait of an order that finds the
+  pool empty
 
 5 Corner Cases
 ==============
