@@ -628,6 +628,9 @@ The model found the following:
   the rule, no deadlock remains, including with barriers, config barriers
   and orders waiting for a slot in the front.
 * A barrier that may issue before it is the head overtakes older messages.
+  When younger messages are not held behind an unfinished barrier, a younger
+  message issues first and the barrier reaches the head with ops in the
+  pipeline.
 * When a barrier is the head, the book pipeline is always empty, because
   every older message has retired and every younger one is held. The
   pipeline-idle condition is kept in the RTL as a guard, but the model shows

@@ -99,7 +99,7 @@ Bits        Field            Content
 ==========  ===============  =================================================
 7:0         ``msg_type``     message type (section 4.2)
 15:8        ``flags``        zero from a gateway, sequencer flags in the
-                             journal (section 8.2)
+                             journal (section 7.3)
 31:16       ``session``      session number
 63:32       ``session_seq``  session sequence number, starting at 1
 127:64      ``timestamp``    gateway timestamp in ns

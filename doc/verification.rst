@@ -182,6 +182,8 @@ dispatch_nonhead_sweep_park         dispatch             A sweep behind the head
                                                          and resumes only as the head.
 dispatch_barrier_behind_older       dispatch             A mass cancel arrives behind an unfinished message on another            planned
                                                          instrument and issues only as the head.
+dispatch_barrier_holds_younger      dispatch             A message on another instrument is released behind a mass cancel. It     planned
+                                                         does not issue before the mass cancel has finished.
 dispatch_halt_back_to_back          dispatch, top        A halt and an order on one instrument are released in consecutive        planned
                                                          slots. The order sees the halted state.
 dispatch_same_instrument_b2b        dispatch             Two single-op orders on one instrument released back to back issue 16    planned
