@@ -34,10 +34,12 @@ module crl_risk_check #(
 
   import crl_pkg::*;
 
-  localparam int unsigned Stages = 9;
+  localparam int unsigned Stages = 10;
   localparam int unsigned MulStart = 3;
   localparam int unsigned MulBack = MulStart + MulLatency;
-  localparam int unsigned MulEnd = MulBack + MulLatency;
+  localparam int unsigned MulCheck = MulBack + 1;
+  localparam int unsigned MulEnd = MulCheck + MulLatency;
+  localparam int unsigned TableLatency = 2;
   localparam logic [TickW-1:0] LastTick = TickW'(Cfg.NumTicks - 1);
   localparam logic [TickW-1:0] MaxBand = '1;
 
@@ -82,6 +84,7 @@ module crl_risk_check #(
     logic                 notional_bad;
     logic [31:0]          ticks;
     logic [31:0]          lots;
+    logic [31:0]          aux_lots;
   } check_t;
 
   // --------------------------------------------------------------------------
@@ -296,16 +299,20 @@ module crl_risk_check #(
   logic   [63:0] tick_product;
   logic   [63:0] lot_product;
   logic   [63:0] aux_product;
+  check_t        quotient;
   // verilator lint_on UNUSEDSIGNAL
   logic   [63:0] notional_product;
   logic   [63:0] tick_check;
   logic   [63:0] lot_check;
   logic   [63:0] aux_check;
-  logic   [31:0] aux_lots;
   check_t        divided;
 
   assign start = stage_q[MulStart];
-  assign back  = stage_q[MulBack];
+  assign back = stage_q[MulBack];
+
+  // The quotients are registered before they are multiplied back, so the
+  // multiplier inputs come straight from flops
+  assign quotient = stage_q[MulCheck];
 
   crl_mul32 u_tick_mul (
       .clk_i      (clk_i),
@@ -353,18 +360,18 @@ module crl_risk_check #(
     divided = back;
     divided.ticks = back.tick_one ? back.offset : tick_product[63:32];
     divided.lots = back.lot_one ? back.quantity : lot_product[63:32];
+    divided.aux_lots = back.lot_one ? back.aux : aux_product[63:32];
     divided.notional_bad = (notional_product[63:NotionalW] != '0) |
         (notional_product[NotionalW-1:0] > back.limit);
   end
 
-  assign aux_lots = back.lot_one ? back.aux : aux_product[63:32];
 
   crl_mul32 u_tick_check (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (valid_q[MulBack]),
-      .a_i        (divided.ticks),
-      .b_i        ({16'd0, back.tick_size}),
+      .in_valid_i (valid_q[MulCheck]),
+      .a_i        (quotient.ticks),
+      .b_i        ({16'd0, quotient.tick_size}),
       .out_valid_o(tick_check_valid),
       .product_o  (tick_check)
   );
@@ -372,9 +379,9 @@ module crl_risk_check #(
   crl_mul32 u_lot_check (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (valid_q[MulBack]),
-      .a_i        (divided.lots),
-      .b_i        ({16'd0, back.lot_size}),
+      .in_valid_i (valid_q[MulCheck]),
+      .a_i        (quotient.lots),
+      .b_i        ({16'd0, quotient.lot_size}),
       .out_valid_o(lot_check_valid),
       .product_o  (lot_check)
   );
@@ -382,9 +389,9 @@ module crl_risk_check #(
   crl_mul32 u_aux_check (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (valid_q[MulBack]),
-      .a_i        (aux_lots),
-      .b_i        ({16'd0, back.lot_size}),
+      .in_valid_i (valid_q[MulCheck]),
+      .a_i        (quotient.aux_lots),
+      .b_i        ({16'd0, quotient.lot_size}),
       .out_valid_o(aux_check_valid),
       .product_o  (aux_check)
   );
@@ -486,6 +493,8 @@ module crl_risk_check #(
   initial begin
     assert (MulEnd == Stages)
     else $fatal(1, "crl_risk_check: the multiply-back result must land in the last stage");
+    assert (TableLatency == InstStaticLatency)
+    else $fatal(1, "crl_risk_check: the instrument row is expected in stage %0d", TableLatency);
   end
 
   a_products_aligned :
