@@ -421,11 +421,15 @@ module crl_control_regs #(
     end
   end
 
-  // Mailbox words and the queued frame are data only
-  always_ff @(posedge clk_i) begin
-    if (write && in_mailbox) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mailbox_data_q <= '0;
+    end else if (write && in_mailbox) begin
       mailbox_data_q[mailbox_index] <= merge(mailbox_data_q[mailbox_index], wdata, strobe);
     end
+  end
+
+  always_ff @(posedge clk_i) begin
     if (doorbell && !doorbell_refused) begin
       mailbox_frame_q <= crl_frame_t'(mailbox_data_q);
     end
