@@ -1,0 +1,1004 @@
+// ============================================================================
+// crl_tb_scoreboard.svh
+// Ring parser and output scoreboard
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// Ring parser
+// ----------------------------------------------------------------------------
+
+typedef class crl_tb_scoreboard;
+
+class crl_tb_ring;
+
+  localparam int unsigned UnitBytes = 16;
+  localparam int unsigned PageBytes = 4096;
+
+  crl_tb_scoreboard         scoreboard;
+  longint unsigned          ring_size;
+  longint unsigned          position;
+  bit               [127:0] ring_units[longint unsigned];
+  longint unsigned          unit_cycle[longint unsigned];
+  longint unsigned          next_gseq;
+  bit                       have_gseq;
+  bit                       in_message;
+  tb_jrn_msg_t              current;
+  longint unsigned          consumed_units;
+  bit               [127:0] log                          [$];
+  bit                       unreleased[longint unsigned];
+  longint unsigned          host_pointer;
+
+  function new(crl_tb_scoreboard owner);
+    scoreboard = owner;
+    ring_size  = 65536;
+    reset();
+  endfunction
+
+  function void reset();
+    ring_units.delete();
+    unit_cycle.delete();
+    position       = 0;
+    have_gseq      = 1'b0;
+    in_message     = 1'b0;
+    consumed_units = 0;
+    log.delete();
+    unreleased.delete();
+    host_pointer = 0;
+  endfunction
+
+  // Units the host has read stay owned by the host until its read pointer
+  // register moves past them
+  function void host_pointer_written(longint unsigned pointer);
+    while (host_pointer != pointer) begin
+      unreleased.delete(host_pointer / UnitBytes);
+      host_pointer += UnitBytes;
+      if (host_pointer >= ring_size) host_pointer = 0;
+    end
+  endfunction
+
+  // A committed unit; a unit the host has not read yet must not change
+  function void write_unit(longint unsigned offset, bit [127:0] data, longint unsigned when);
+    longint unsigned index;
+    if (offset >= ring_size || offset % UnitBytes != 0) begin
+      tb_error($sformatf("journal write at ring offset %0h outside the ring", offset));
+      return;
+    end
+    index = offset / UnitBytes;
+    if (unreleased.exists(index))
+      tb_error($sformatf(
+               "journal wrote ring offset %0h before the host read pointer passed it", offset));
+    if (ring_units.exists(index) && ring_units[index] != data)
+      tb_error($sformatf("journal overwrote unread ring offset %0h", offset));
+    ring_units[index] = data;
+    unit_cycle[index] = when;
+    parse();
+  endfunction
+
+  function bit ready(longint unsigned count);
+    for (longint unsigned i = 0; i < count; i++)
+    if (!ring_units.exists(position / UnitBytes + i)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function void consume(longint unsigned count, output bit [255:0] data,
+                        output longint unsigned when);
+    data = '0;
+    when = 0;
+    for (longint unsigned i = 0; i < count; i++) begin
+      longint unsigned index;
+      index = position / UnitBytes + i;
+      data[128*i+:128] = ring_units[index];
+      if (unit_cycle[index] > when) when = unit_cycle[index];
+      log.push_back(ring_units[index]);
+      unreleased[index] = 1'b1;
+      ring_units.delete(index);
+      unit_cycle.delete(index);
+    end
+    consumed_units += count;
+    position += count * UnitBytes;
+    if (position >= ring_size) position = 0;
+  endfunction
+
+  function void parse();
+    forever begin
+      bit              [  7:0] tag;
+      bit              [255:0] data;
+      longint unsigned         when;
+      if (!ready(1)) return;
+      tag = ring_units[position/UnitBytes][7:0];
+
+      // Header records, and the short pad at a page end
+      if (tag == JrnHeaderTag) begin
+        crl_jrn_header_t header;
+        if (position % PageBytes == PageBytes - UnitBytes) begin
+          consume(1, data, when);
+          continue;
+        end
+        if (!ready(2)) return;
+        consume(2, data, when);
+        header = data;
+
+        // Header time is time_i at writing, which no two runs share
+        log[log.size()-1][127:64] = '0;
+        if (in_message) tb_error("journal: header record inside a message");
+        if (have_gseq && header.gseq != next_gseq)
+          tb_error($sformatf("journal: header gseq %0d, expected %0d", header.gseq, next_gseq));
+        next_gseq = header.gseq;
+        have_gseq = 1'b1;
+        continue;
+      end
+
+      if (position % PageBytes == 0)
+        tb_error($sformatf("journal: page at offset %0h does not start with a header", position));
+
+      // Result records
+      if (tag[7]) begin
+        crl_jrn_result_t result;
+        consume(1, data, when);
+        result = data[127:0];
+        if (!in_message) begin
+          tb_error($sformatf("journal: result record %0h outside a message", result));
+          continue;
+        end
+        current.results.push_back(result);
+        current.commit_cycle.push_back(when);
+        if (result.flags[7]) begin
+          in_message = 1'b0;
+          scoreboard.journal_message(current);
+        end
+        continue;
+      end
+
+      // Input records
+      if (!ready(2)) return;
+      consume(2, data, when);
+      if (in_message) tb_error("journal: input record before the previous message ended");
+      if (!have_gseq) tb_error("journal: input record before any header record");
+      current.gseq  = next_gseq;
+      current.frame = data;
+      current.results.delete();
+      current.commit_cycle.delete();
+      current.commit_cycle.push_back(when);
+      next_gseq++;
+      in_message = 1'b1;
+    end
+  endfunction
+
+endclass
+
+// ----------------------------------------------------------------------------
+// Scoreboard
+// ----------------------------------------------------------------------------
+
+class crl_tb_scoreboard;
+
+  crl_cfg_t                cfg;
+  crl_tb_model             model;
+  crl_tb_book              book;
+  crl_tb_ring              ring;
+
+  // Expectations from the gateways and the mailbox
+  tb_sent_t                sequenced             [ $];
+  tb_sent_t                ingress_rejects       [ $];
+  crl_frame_t              admin                 [ $];
+
+  // Outputs
+  tb_exp_report_t          expected_reports      [ $];
+  tb_obs_report_t          observed_reports      [ $];
+  int unsigned             expected_port         [ $];
+  int unsigned             observed_port         [ $];
+  tb_exp_feed_t            expected_feed         [ $];
+  tb_obs_feed_t            observed_feed         [ $];
+  int unsigned             feed_channel_seq[int];
+
+  // Run state
+  bit                      port_failed           [];
+  bit                      disconnect_expected   [];
+  bit                      durable;
+  longint unsigned         last_gseq;
+  logic            [ 63:0] last_timestamp;
+  int unsigned             last_rank;
+  int unsigned             last_port;
+  bit                      have_last;
+  int unsigned             messages;
+  int unsigned             matched_reports;
+  int unsigned             matched_feed;
+  int unsigned             dropped_reports;
+  int unsigned             journal_results       [ $];
+
+  // Logs for the determinism comparison
+  bit              [263:0] report_log            [ $];
+  bit              [263:0] feed_log              [ $];
+
+  // Hook for tests that watch the sequenced stream
+  tb_jrn_msg_t             journal_log           [ $];
+  bit                      keep_journal;
+
+  function new(crl_cfg_t configuration);
+    cfg = configuration;
+    model = new(cfg);
+    book = new(model);
+    ring = new(this);
+    port_failed = new[cfg.NumPorts];
+    disconnect_expected = new[cfg.NumPorts];
+    reset();
+  endfunction
+
+  // Everything in flight at a reset is lost
+  function void reset();
+    model.reset();
+    book.reset();
+    ring.reset();
+    sequenced.delete();
+    ingress_rejects.delete();
+    admin.delete();
+    expected_reports.delete();
+    observed_reports.delete();
+    expected_port.delete();
+    observed_port.delete();
+    expected_feed.delete();
+    observed_feed.delete();
+    feed_channel_seq.delete();
+    foreach (port_failed[i]) port_failed[i] = 1'b0;
+    foreach (disconnect_expected[i]) disconnect_expected[i] = 1'b0;
+    have_last       = 1'b0;
+    last_gseq       = 0;
+    messages        = 0;
+    matched_reports = 0;
+    matched_feed    = 0;
+    dropped_reports = 0;
+    report_log.delete();
+    feed_log.delete();
+    journal_log.delete();
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Inputs from the gateway and mailbox models
+  // --------------------------------------------------------------------------
+
+  function void frame_sent(tb_sent_t sent);
+    // A session-down with cancel-on-disconnect is sequenced as the
+    // session's mass cancel at the session-down timestamp
+    if (sent.frame.header.msg_type == MsgSessionDown && sent.expectation == ExpSequenced) begin
+      sent.frame.header.msg_type    = MsgMassCancel;
+      sent.frame.header.session_seq = 0;
+      sent.frame.body               = 128'(AllInstruments);
+    end
+    case (sent.expectation)
+      ExpSequenced: sequenced.push_back(sent);
+      ExpRejected: ingress_rejects.push_back(sent);
+      default: ;
+    endcase
+  endfunction
+
+  function void admin_sent(crl_frame_t frame);
+    admin.push_back(frame);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Sequenced stream checks
+  // --------------------------------------------------------------------------
+
+  function bit same_request(crl_frame_t seen, crl_frame_t sent);
+    return seen.header.msg_type == sent.header.msg_type &&
+           seen.header.session == sent.header.session &&
+           seen.header.session_seq == sent.header.session_seq && seen.body == sent.body;
+  endfunction
+
+  function void check_input(tb_jrn_msg_t message);
+    crl_seq_flags_t flags;
+    int unsigned    port;
+    int unsigned    rank;
+    int             found;
+    flags = message.frame.header.flags;
+    port  = flags.port;
+    if (have_last && message.gseq != last_gseq + 1)
+      tb_error($sformatf("journal: gseq %0d follows %0d", message.gseq, last_gseq));
+    if (!have_last && message.gseq != 1)
+      tb_error($sformatf("journal: first gseq after reset is %0d", message.gseq));
+    if (flags.replayed) tb_error("journal: replayed flag set in live operation");
+
+    // Release order: (effective timestamp, rank) never decreases
+    rank = release_rank(cfg.NumPorts, port, message.frame.timestamp);
+    if (have_last && (message.frame.timestamp < last_timestamp ||
+                      (message.frame.timestamp == last_timestamp &&
+                       (rank < last_rank || (rank == last_rank && port != last_port)))))
+      tb_error($sformatf(
+               "sequencer: gseq %0d (t=%0d port %0d rank %0d) released after t=%0d port %0d rank %0d",
+               message.gseq,
+               message.frame.timestamp,
+               port,
+               rank,
+               last_timestamp,
+               last_port,
+               last_rank
+               ));
+    have_last      = 1'b1;
+    last_gseq      = message.gseq;
+    last_timestamp = message.frame.timestamp;
+    last_rank      = rank;
+    last_port      = port;
+
+    // Control port: mailbox frames in order
+    if (port == cfg.NumPorts) begin
+      if (message.frame.header.msg_type == MsgIndicative) return;
+      if (admin.size() == 0 || !same_request(message.frame, admin[0])) begin
+        tb_error($sformatf(
+                 "journal: admin input gseq %0d type %0h not the next mailbox frame",
+                 message.gseq,
+                 message.frame.header.msg_type
+                 ));
+        return;
+      end
+      void'(admin.pop_front());
+      return;
+    end
+    if (port >= cfg.NumPorts) begin
+      tb_error($sformatf("journal: input gseq %0d from port %0d", message.gseq, port));
+      return;
+    end
+
+    // Gateway port: the oldest accepted frame of that port
+    found = -1;
+    foreach (sequenced[i]) begin
+      if (sequenced[i].port == port) begin
+        found = i;
+        break;
+      end
+    end
+    if (disconnect_expected[port] && message.frame.header.msg_type == MsgMassCancel &&
+        message.frame.header.session_seq == 0 &&
+        (found < 0 || !same_request(
+            message.frame, sequenced[found].frame
+        )))
+      return;
+    if (found < 0 || !same_request(message.frame, sequenced[found].frame)) begin
+      tb_error($sformatf(
+               "journal: gseq %0d from port %0d (session %0d seq %0d type %0h) is not the port's next accepted frame",
+               message.gseq,
+               port,
+               message.frame.header.session,
+               message.frame.header.session_seq,
+               message.frame.header.msg_type
+               ));
+      return;
+    end
+    if (message.frame.timestamp < sequenced[found].frame.timestamp)
+      tb_error($sformatf(
+               "sequencer: gseq %0d effective time %0d below gateway time %0d",
+               message.gseq,
+               message.frame.timestamp,
+               sequenced[found].frame.timestamp
+               ));
+    if (flags.late != (message.frame.timestamp != sequenced[found].frame.timestamp))
+      tb_error($sformatf(
+               "sequencer: gseq %0d late flag %0b with effective %0d, gateway %0d",
+               message.gseq,
+               flags.late,
+               message.frame.timestamp,
+               sequenced[found].frame.timestamp
+               ));
+    sequenced.delete(found);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Journal results against the model
+  // --------------------------------------------------------------------------
+
+  function crl_jrn_result_t record_of(crl_result_t result);
+    crl_jrn_result_t record;
+    record          = '0;
+    record.tag      = JrnResultTag | 8'(result.kind);
+    record.reason   = result.reason;
+    record.flags    = result.flags;
+    record.order_id = result.order_id;
+    record.price    = result.price;
+    record.quantity = result.quantity;
+    return record;
+  endfunction
+
+  function bit same_kind(crl_res_kind_e expected, crl_res_kind_e seen);
+    if (expected == seen) return 1'b1;
+    return expected inside {ResNone, ResAdminAck} && seen inside {ResNone, ResAdminAck};
+  endfunction
+
+  // Compares the fields the specification defines for the kind
+  function string result_difference(crl_result_t expected, crl_jrn_result_t seen);
+    crl_res_kind_e  kind;
+    crl_res_flags_t flags;
+    kind  = crl_res_kind_e'(seen.tag[3:0]);
+    flags = seen.flags;
+    if (seen.tag[7:4] != 4'h8 || !same_kind(expected.kind, kind)) return "kind";
+    if (flags.last != expected.flags.last) return "last flag";
+    if (expected.kind != ResMassDone && expected.reason != seen.reason &&
+        !(expected.reason inside {RsnUnknownOrder, RsnStaleOrder} &&
+          seen.reason inside {RsnUnknownOrder, RsnStaleOrder}))
+      return "reason";
+    if (expected.kind inside {ResPlace, ResFill, ResCancel, ResReduce, ResUnlink, ResAuctionFill} &&
+        expected.order_id != seen.order_id)
+      return "order_id";
+    if (expected.kind == ResReject && expected.pool_op != PoolFree &&
+        expected.order_id != seen.order_id)
+      return "order_id";
+    if (expected.kind inside {ResPlace, ResFill, ResReduce, ResAuctionFill} &&
+        expected.price != seen.price)
+      return "price";
+    if (expected.kind inside {ResFill, ResCancel, ResReduce, ResMassDone, ResAuctionFill} &&
+        expected.quantity != seen.quantity)
+      return "quantity";
+    if (expected.kind == ResCancel && flags.was_resting != expected.flags.was_resting)
+      return "was_resting flag";
+    if (expected.kind == ResFill && (flags.refill != expected.flags.refill ||
+                                     flags.aggressor_done != expected.flags.aggressor_done))
+      return "fill flags";
+    if (expected.kind inside {ResPlace, ResFill, ResCancel, ResReduce, ResUnlink} &&
+        flags.side != expected.flags.side)
+      return "side flag";
+    return "";
+  endfunction
+
+  function void journal_message(tb_jrn_msg_t message);
+    crl_jrn_result_t seen      [$];
+    longint unsigned seen_cycle[$];
+    crl_result_t     expected  [$];
+    bit              any_order;
+    messages++;
+    if (keep_journal) journal_log.push_back(message);
+    check_input(message);
+
+    // Pre-scan and auction steps are journaled only
+    foreach (message.results[i]) begin
+      if (message.results[i].tag != (JrnResultTag | 8'(ResStep))) begin
+        seen.push_back(message.results[i]);
+        seen_cycle.push_back(
+            message.commit_cycle[i + 1] > message.commit_cycle[0] ?
+                             message.commit_cycle[i + 1] : message.commit_cycle[0]);
+      end
+    end
+
+    model.process(message.frame);
+    expected = model.results;
+    if (!model.conservation_ok) begin
+      tb_error($sformatf("model: quantity not conserved at gseq %0d", message.gseq));
+      model.conservation_ok = 1'b1;
+    end
+
+    // An instrument-scope mass cancel walks levels in an order the
+    // specification leaves open, so its cancels are matched as a set.
+    any_order = message.frame.header.msg_type == MsgAdminMassCancel ||
+                (message.frame.header.msg_type == MsgMassCancel &&
+                 message.frame.body[15:0] != AllInstruments);
+    if (any_order && seen.size() == expected.size()) begin
+      crl_result_t reordered[$];
+      foreach (seen[i]) begin
+        int match;
+        match = -1;
+        foreach (expected[j]) begin
+          if (expected[j].kind == crl_res_kind_e'(seen[i].tag[3:0]) &&
+              expected[j].order_id == seen[i].order_id) begin
+            match = j;
+            break;
+          end
+        end
+        if (match < 0) break;
+        reordered.push_back(expected[match]);
+        expected.delete(match);
+      end
+      if (expected.size() == 0) begin
+        foreach (reordered[i]) reordered[i].flags.last = (i == reordered.size() - 1);
+        expected = reordered;
+      end else begin
+        expected = model.results;
+      end
+    end
+
+    if (seen.size() != expected.size())
+      tb_error($sformatf(
+               "journal: gseq %0d type %0h has %0d results, model expects %0d",
+               message.gseq,
+               message.frame.header.msg_type,
+               seen.size(),
+               expected.size()
+               ));
+    foreach (expected[i]) begin
+      string difference;
+      if (i >= seen.size()) begin
+        tb_error($sformatf(
+                 "journal: gseq %0d missing result %0d: %s",
+                 message.gseq,
+                 i,
+                 describe_result(
+                     expected[i]
+                 )
+                 ));
+        continue;
+      end
+      difference = result_difference(expected[i], seen[i]);
+      if (difference != "")
+        tb_error($sformatf(
+                 "journal: gseq %0d result %0d %s differs: seen %0h, model %s",
+                 message.gseq,
+                 i,
+                 difference,
+                 seen[i],
+                 describe_result(
+                     expected[i]
+                 )
+                 ));
+      if (expected[i].reason != seen[i].reason &&
+          seen[i].reason inside {RsnUnknownOrder, RsnStaleOrder})
+        expected[i].reason = seen[i].reason;
+    end
+
+    foreach (expected[i])
+    expand(message, expected[i], i, (i < seen_cycle.size()) ? seen_cycle[i] : 0);
+    match_outputs();
+  endfunction
+
+  function string describe_result(crl_result_t result);
+    return $sformatf(
+        "kind %0d reason %0h order %0h contra %0h price %0d qty %0d leaves %0d",
+        result.kind,
+        result.reason,
+        result.order_id,
+        result.contra_id,
+        $signed(
+            result.price
+        ),
+        result.quantity,
+        result.leaves
+    );
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Expected reports and feed events of one result
+  // --------------------------------------------------------------------------
+
+  function void add_report(
+      crl_report_type_e report_type, logic [7:0] reason, int session, logic [31:0] session_seq,
+      tb_jrn_msg_t message, crl_result_t result, int unsigned order_id, logic [31:0] price,
+      logic [31:0] quantity, logic [31:0] leaves, bit check_price, bit check_quantity,
+      bit check_leaves, bit check_order_id, int unsigned index, longint unsigned commit);
+    tb_exp_report_t item;
+    if (session >= int'(cfg.NumSessions)) return;
+    if (!model.session_def[session].defined || !model.session_def[session].enable) return;
+    if (model.session_def[session].port >= cfg.NumPorts) return;
+    item                      = '{default: 0};
+    item.report.report_type   = report_type;
+    item.report.reason        = reason;
+    item.report.session       = 16'(session);
+    item.report.session_seq   = session_seq;
+    item.report.timestamp     = message.frame.timestamp;
+    item.report.body.order_id = order_id;
+    item.report.body.price    = price;
+    item.report.body.quantity = quantity;
+    item.report.body.leaves   = leaves;
+    item.check_order_id       = check_order_id;
+    item.check_price          = check_price;
+    item.check_quantity       = check_quantity;
+    item.check_leaves         = check_leaves;
+    item.gseq                 = message.gseq;
+    item.result_index         = index;
+    item.commit_cycle         = commit;
+    expected_reports.push_back(item);
+    expected_port.push_back(model.session_def[session].port);
+  endfunction
+
+  function void add_feed(crl_feed_type_e event_type, tb_jrn_msg_t message, crl_result_t result,
+                         logic [31:0] order_id, logic [31:0] price, logic [31:0] quantity,
+                         logic [31:0] aux, bit check_price, bit check_quantity, bit check_aux,
+                         bit check_side, longint unsigned commit);
+    tb_exp_feed_t item;
+    int           channel;
+    channel = int'(model.inst_def[result.instrument].channel);
+    if (!feed_channel_seq.exists(channel)) feed_channel_seq[channel] = 0;
+    feed_channel_seq[channel]++;
+    item                          = '{default: 0};
+    item.feed.event_type          = event_type;
+    item.feed.flags[FeedFlagSide] = result.flags.side;
+    item.feed.instrument          = 16'(result.instrument);
+    item.feed.channel_seq         = feed_channel_seq[channel];
+    item.feed.timestamp           = message.frame.timestamp;
+    item.feed.order_id            = order_id;
+    item.feed.price               = price;
+    item.feed.quantity            = quantity;
+    item.feed.aux                 = aux;
+    item.tdest                    = channel;
+    item.check_price              = check_price;
+    item.check_quantity           = check_quantity;
+    item.check_aux                = check_aux;
+    item.check_side               = check_side;
+    item.gseq                     = message.gseq;
+    item.commit_cycle             = commit;
+    expected_feed.push_back(item);
+  endfunction
+
+  function void expand(tb_jrn_msg_t message, crl_result_t result, int unsigned index,
+                       longint unsigned commit);
+    int          requester;
+    logic [31:0] request_seq;
+    bit          is_modify;
+    bit          is_admin;
+    logic [31:0] owner_seq;
+    requester   = int'(message.frame.header.session);
+    request_seq = message.frame.header.session_seq;
+    is_modify   = message.frame.header.msg_type == MsgModify;
+    is_admin    = message.frame.header.msg_type >= MsgInstDefine;
+    owner_seq   = (!is_admin && int'(result.order_session) == requester) ? request_seq : 0;
+
+    case (result.kind)
+      ResPlace: begin
+        add_report(is_modify ? RptModified : RptAccepted, 8'h00, result.order_session, request_seq,
+                   message, result, result.order_id, result.price, 0, result.leaves, 1, 1, 1, 1,
+                   index, commit);
+        add_feed(FeedAdd, message, result, result.order_id, result.price, result.display, 0, 1, 1,
+                 0, 1, commit);
+      end
+      ResFill: begin
+        add_report(RptFill, LiqAggressor, result.contra_session, request_seq, message, result,
+                   result.contra_id, result.price, result.quantity, result.contra_leaves, 1, 1, 1,
+                   1, index, commit);
+        add_report(RptFill, LiqPassive, result.order_session, 0, message, result, result.order_id,
+                   result.price, result.quantity, result.leaves, 1, 1, 1, 1, index, commit);
+        add_feed(result.flags.refill ? FeedExecReplenish : FeedExecute, message, result,
+                 result.order_id, result.price, result.quantity, result.display, 1, 1, 1, 1,
+                 commit);
+      end
+      ResCancel: begin
+        add_report(RptCancelled, result.reason, result.order_session, owner_seq, message, result,
+                   result.order_id, result.price, result.quantity, 0, 0, 1, 1, 1, index, commit);
+        if (result.flags.was_resting)
+          add_feed(FeedDelete, message, result, result.order_id, result.price, result.display, 0, 1,
+                   1, 0, 1, commit);
+      end
+      ResReduce: begin
+        add_report(RptModified, 8'h00, result.order_session, owner_seq, message, result,
+                   result.order_id, result.price, result.quantity, result.leaves, 1, 1, 1, 1, index,
+                   commit);
+        if (result.quantity != 0)
+          add_feed(FeedReduce, message, result, result.order_id, result.price, result.quantity,
+                   result.display, 1, 1, 1, 0, commit);
+      end
+      ResUnlink: begin
+        add_feed(FeedDelete, message, result, result.order_id, result.price, result.display, 0, 1,
+                 1, 0, 1, commit);
+      end
+      ResReject: begin
+        add_report(RptRejected, result.reason, requester, request_seq, message, result,
+                   result.order_id, 0, 0, 0, 0, 0, 0, result.pool_op != PoolFree, index, commit);
+      end
+      ResState: begin
+        add_feed(FeedState, message, result, 0, 0, 0, 32'(result.state), 0, 0, 1, 0, commit);
+      end
+      ResIndicative: begin
+        add_feed(FeedIndicative, message, result, 0, result.price, result.quantity, result.display,
+                 1, 1, 0, 0, commit);
+      end
+      ResAuctionFill: begin
+        add_report(RptFill, LiqAuction, result.order_session, 0, message, result, result.order_id,
+                   result.price, result.quantity, result.leaves, 1, 1, 1, 1, index, commit);
+        add_report(RptFill, LiqAuction, result.contra_session, 0, message, result, result.contra_id,
+                   result.price, result.quantity, result.contra_leaves, 1, 1, 1, 1, index, commit);
+        add_feed(FeedAuctionTrade, message, result, result.order_id, result.price, result.quantity,
+                 result.contra_id, 1, 1, 1, 0, commit);
+      end
+      ResMassDone: begin
+        if (!(message.frame.header.msg_type == MsgMassCancel &&
+              message.frame.header.session_seq == 0))
+          add_report(RptMassDone, 8'h00, requester, request_seq, message, result, 0, 0,
+                     result.quantity, 0, 0, 1, 0, 0, index, commit);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Observed outputs
+  // --------------------------------------------------------------------------
+
+  function void observe_report(int unsigned port, crl_report_t report, longint unsigned when);
+    tb_obs_report_t item;
+    if (report.report_type == RptRejected && report.reason < 8'h10) begin
+      ingress_reject_seen(port, report);
+      return;
+    end
+    item.report = report;
+    item.cycle  = when;
+    observed_reports.push_back(item);
+    observed_port.push_back(port);
+    report_log.push_back({8'(port), report});
+    match_outputs();
+  endfunction
+
+  function void observe_feed(crl_feed_t feed, int unsigned tdest, longint unsigned when);
+    tb_obs_feed_t item;
+    book.consume(feed, tdest);
+    item.feed  = feed;
+    item.tdest = tdest;
+    item.cycle = when;
+    observed_feed.push_back(item);
+    feed_log.push_back({8'(tdest), feed});
+    match_outputs();
+  endfunction
+
+  function void ingress_reject_seen(int unsigned port, crl_report_t report);
+    foreach (ingress_rejects[i]) begin
+      if (ingress_rejects[i].port == port &&
+          ingress_rejects[i].frame.header.session == report.session &&
+          ingress_rejects[i].frame.header.session_seq == report.session_seq) begin
+        if (report.reason != ingress_rejects[i].reason ||
+            report.timestamp != ingress_rejects[i].frame.timestamp || report.body != '0)
+          tb_error($sformatf(
+                   "ingress reject on port %0d session %0d seq %0d: reason %0h time %0d, expected reason %0h time %0d",
+                   port,
+                   report.session,
+                   report.session_seq,
+                   report.reason,
+                   report.timestamp,
+                   ingress_rejects[i].reason,
+                   ingress_rejects[i].frame.timestamp
+                   ));
+        ingress_rejects.delete(i);
+        return;
+      end
+    end
+    tb_error($sformatf(
+             "unexpected ingress reject on port %0d: session %0d seq %0d reason %0h",
+             port,
+             report.session,
+             report.session_seq,
+             report.reason
+             ));
+  endfunction
+
+  function string report_difference(tb_exp_report_t expected, crl_report_t seen);
+    crl_report_t want;
+    want = expected.report;
+    if (seen.report_type != want.report_type) return "type";
+    if (seen.reason != want.reason &&
+        !(want.reason inside {RsnUnknownOrder, RsnStaleOrder} &&
+          seen.reason inside {RsnUnknownOrder, RsnStaleOrder}))
+      return "reason";
+    if (seen.session != want.session) return "session";
+    if (seen.session_seq != want.session_seq) return "session_seq";
+    if (seen.timestamp != want.timestamp) return "timestamp";
+    if (expected.check_order_id && seen.body.order_id != want.body.order_id) return "order_id";
+    if (expected.check_price && seen.body.price != want.body.price) return "price";
+    if (expected.check_quantity && seen.body.quantity != want.body.quantity) return "quantity";
+    if (expected.check_leaves && seen.body.leaves != want.body.leaves) return "leaves";
+    return "";
+  endfunction
+
+  function string feed_difference(tb_exp_feed_t expected, tb_obs_feed_t seen);
+    crl_feed_t want;
+    want = expected.feed;
+    if (seen.feed.event_type != want.event_type) return "type";
+    if (seen.tdest != expected.tdest) return "tdest";
+    if (seen.feed.instrument != want.instrument) return "instrument";
+    if (seen.feed.channel_seq != want.channel_seq) return "channel_seq";
+    if (seen.feed.timestamp != want.timestamp) return "timestamp";
+    if (want.event_type != FeedState && want.event_type != FeedIndicative &&
+        seen.feed.order_id != want.order_id)
+      return "order_id";
+    if (expected.check_price && seen.feed.price != want.price) return "price";
+    if (expected.check_quantity && seen.feed.quantity != want.quantity) return "quantity";
+    if (expected.check_aux && seen.feed.aux != want.aux) return "aux";
+    if (expected.check_side && seen.feed.flags[FeedFlagSide] != want.flags[FeedFlagSide])
+      return "side";
+    return "";
+  endfunction
+
+  // Pairs observed outputs with expected ones, in order per port and on the feed
+  function void match_outputs();
+    for (int port = 0; port < int'(cfg.NumPorts); port++) begin
+      forever begin
+        int    seen;
+        int    want;
+        int    second;
+        string difference;
+        seen   = -1;
+        want   = -1;
+        second = -1;
+        foreach (observed_port[i])
+        if (observed_port[i] == port) begin
+          seen = i;
+          break;
+        end
+        foreach (expected_port[i])
+        if (expected_port[i] == port) begin
+          if (want < 0) want = i;
+          else begin
+            second = i;
+            break;
+          end
+        end
+        if (seen < 0 || want < 0) break;
+        difference = report_difference(expected_reports[want], observed_reports[seen].report);
+
+        // Both reports of one fill may reach one port in either order
+        if (difference != "" && second >= 0 &&
+            expected_reports[second].gseq == expected_reports[want].gseq &&
+            expected_reports[second].result_index == expected_reports[want].result_index &&
+            report_difference(
+                expected_reports[second], observed_reports[seen].report
+            ) == "") begin
+          want       = second;
+          difference = "";
+        end
+
+        // A failed port loses its queued and later reports
+        if (difference != "" && port_failed[port]) begin
+          dropped_reports++;
+          expected_reports.delete(want);
+          expected_port.delete(want);
+          continue;
+        end
+        if (difference != "")
+          tb_error($sformatf(
+                   "port %0d report %s differs: seen type %0h reason %0h session %0d seq %0d time %0d body %0h, expected type %0h reason %0h session %0d seq %0d time %0d body %0h (gseq %0d)",
+                   port,
+                   difference,
+                   observed_reports[seen].report.report_type,
+                   observed_reports[seen].report.reason,
+                   observed_reports[seen].report.session,
+                   observed_reports[seen].report.session_seq,
+                   observed_reports[seen].report.timestamp,
+                   observed_reports[seen].report.body,
+                   expected_reports[want].report.report_type,
+                   expected_reports[want].report.reason,
+                   expected_reports[want].report.session,
+                   expected_reports[want].report.session_seq,
+                   expected_reports[want].report.timestamp,
+                   expected_reports[want].report.body,
+                   expected_reports[want].gseq
+                   ));
+        else if (durable && observed_reports[seen].cycle <= expected_reports[want].commit_cycle)
+          tb_error($sformatf(
+                   "durable output: report for gseq %0d left at cycle %0d, journal committed at %0d",
+                   expected_reports[want].gseq,
+                   observed_reports[seen].cycle,
+                   expected_reports[want].commit_cycle
+                   ));
+        matched_reports++;
+        expected_reports.delete(want);
+        expected_port.delete(want);
+        observed_reports.delete(seen);
+        observed_port.delete(seen);
+      end
+    end
+
+    while (expected_feed.size() != 0 && observed_feed.size() != 0) begin
+      string difference;
+      difference = feed_difference(expected_feed[0], observed_feed[0]);
+      if (difference != "")
+        tb_error($sformatf(
+                 "feed event %s differs: seen type %0h inst %0d seq %0d order %0h price %0d qty %0d aux %0d, expected type %0h inst %0d seq %0d order %0h price %0d qty %0d aux %0d (gseq %0d)",
+                 difference,
+                 observed_feed[0].feed.event_type,
+                 observed_feed[0].feed.instrument,
+                 observed_feed[0].feed.channel_seq,
+                 observed_feed[0].feed.order_id,
+                 $signed(
+                     observed_feed[0].feed.price
+                 ),
+                 observed_feed[0].feed.quantity,
+                 observed_feed[0].feed.aux,
+                 expected_feed[0].feed.event_type,
+                 expected_feed[0].feed.instrument,
+                 expected_feed[0].feed.channel_seq,
+                 expected_feed[0].feed.order_id,
+                 $signed(
+                     expected_feed[0].feed.price
+                 ),
+                 expected_feed[0].feed.quantity,
+                 expected_feed[0].feed.aux,
+                 expected_feed[0].gseq
+                 ));
+      else if (durable && observed_feed[0].cycle <= expected_feed[0].commit_cycle)
+        tb_error($sformatf(
+                 "durable output: feed event for gseq %0d left at cycle %0d, journal committed at %0d",
+                 expected_feed[0].gseq,
+                 observed_feed[0].cycle,
+                 expected_feed[0].commit_cycle
+                 ));
+      matched_feed++;
+      void'(expected_feed.pop_front());
+      void'(observed_feed.pop_front());
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // End of run
+  // --------------------------------------------------------------------------
+
+  function bit idle();
+    return sequenced.size() == 0 && admin.size() == 0 && expected_feed.size() == 0 &&
+           observed_feed.size() == 0 && observed_reports.size() == 0 &&
+           (expected_reports.size() == 0 || failed_ports_only()) &&
+           ingress_rejects.size() == 0;
+  endfunction
+
+  function bit failed_ports_only();
+    foreach (expected_port[i]) if (!port_failed[expected_port[i]]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function void finish();
+    foreach (sequenced[i])
+    tb_error($sformatf(
+             "accepted frame never journaled: port %0d session %0d seq %0d type %0h",
+             sequenced[i].port,
+             sequenced[i].frame.header.session,
+             sequenced[i].frame.header.session_seq,
+             sequenced[i].frame.header.msg_type
+             ));
+    foreach (admin[i])
+    tb_error($sformatf("mailbox frame type %0h never journaled", admin[i].header.msg_type));
+    foreach (ingress_rejects[i])
+    tb_error($sformatf(
+             "ingress reject never seen: port %0d session %0d seq %0d reason %0h",
+             ingress_rejects[i].port,
+             ingress_rejects[i].frame.header.session,
+             ingress_rejects[i].frame.header.session_seq,
+             ingress_rejects[i].reason
+             ));
+    foreach (expected_reports[i])
+    if (!port_failed[expected_port[i]])
+      tb_error($sformatf(
+               "report never seen on port %0d: type %0h session %0d seq %0d order %0h (gseq %0d)",
+               expected_port[i],
+               expected_reports[i].report.report_type,
+               expected_reports[i].report.session,
+               expected_reports[i].report.session_seq,
+               expected_reports[i].report.body.order_id,
+               expected_reports[i].gseq
+               ));
+    foreach (observed_reports[i])
+    tb_error($sformatf(
+             "report without a journaled cause on port %0d: type %0h session %0d seq %0d order %0h",
+             observed_port[i],
+             observed_reports[i].report.report_type,
+             observed_reports[i].report.session,
+             observed_reports[i].report.session_seq,
+             observed_reports[i].report.body.order_id
+             ));
+    foreach (expected_feed[i])
+    tb_error($sformatf(
+             "feed event never seen: type %0h instrument %0d order %0h (gseq %0d)",
+             expected_feed[i].feed.event_type,
+             expected_feed[i].feed.instrument,
+             expected_feed[i].feed.order_id,
+             expected_feed[i].gseq
+             ));
+    foreach (observed_feed[i])
+    tb_error($sformatf(
+             "feed event without a journaled cause: type %0h instrument %0d order %0h",
+             observed_feed[i].feed.event_type,
+             observed_feed[i].feed.instrument,
+             observed_feed[i].feed.order_id
+             ));
+    if (ring.in_message) tb_error("journal: last message has no last result");
+    void'(book.compare_model());
+    for (int slot = 0; slot < int'(cfg.NumOrders); slot++) begin
+      if (model.orders[slot].in_use &&
+          model.orders[slot].original != model.orders[slot].filled +
+                                         model.orders[slot].cancelled + model.leaves(
+              slot
+          ))
+        tb_error($sformatf(
+                 "model: order slot %0d original %0d, filled %0d cancelled %0d resting %0d",
+                 slot,
+                 model.orders[slot].original,
+                 model.orders[slot].filled,
+                 model.orders[slot].cancelled,
+                 model.leaves(
+                     slot
+                 )
+                 ));
+    end
+    $display(
+        "scoreboard: %0d messages, %0d reports, %0d feed events matched, %0d reports dropped on failed ports",
+        messages, matched_reports, matched_feed, dropped_reports);
+  endfunction
+
+endclass

@@ -1,0 +1,11 @@
++define+CRL_BUILD_SMALL
++incdir+dv/common
+-f rtl/crl_small.f
+dv/common/crl_tb_pkg.sv
+dv/common/crl_tb_time.sv
+dv/common/crl_tb_gateway.sv
+dv/common/crl_tb_feed_sink.sv
+dv/common/crl_tb_host_mem.sv
+dv/common/crl_tb_apb.sv
+dv/top/tb_top_pkg.sv
+dv/top/tb_top.sv
