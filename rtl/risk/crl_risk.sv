@@ -47,8 +47,8 @@ module crl_risk #(
 
   import crl_pkg::*;
 
-  // Messages accepted and not yet written out; the check pipeline has no
-  // stall, so this bounds what can pile up behind a pool-empty wait
+  // Messages accepted and not yet written out. The check pipeline cannot
+  // stall, so this bounds what can queue up behind a pool-empty wait.
   localparam int unsigned FrontDepth = 16;
 
   // Cycles a new order waits at the reorder buffer head before it is

@@ -133,8 +133,8 @@ module tb_crl_auction;
       end
     endfunction
 
-    // The crossed range runs from the best ask to the best bid; the levels
-    // inside it are fed two at a time at most, as the matching core does
+    // The crossed range runs from the best ask to the best bid, and its levels
+    // are fed at most two at a time, as the matching core does
     function automatic void plan();
       int levels[$];
       bit pass_totals;
@@ -303,7 +303,8 @@ module tb_crl_auction;
     void'($urandom(seed));
     drive_idle();
 
-    // Review case 4: levels at 100, 105, 108, 110 and the flat range 106..107
+    // Occupied levels at 100, 105, 108 and 110 with the best range 106 to 107
+    // between them
     review_reference = '{106, 107, 0, 400};
     review_expected  = '{106, 107, 106, 107};
     for (int index = 0; index < 4; index++) begin
@@ -312,7 +313,7 @@ module tb_crl_auction;
       if (!book.answer.found || book.answer.tick != review_expected[index] ||
           book.answer.volume != 100 || book.answer.imbalance != 0) begin
         errors++;
-        $error("tb_crl_auction: brute force disagrees with review case 4 at reference %0d",
+        $error("tb_crl_auction: brute force misses the flat range at reference %0d",
                review_reference[index]);
       end
       queue.push_back(book);

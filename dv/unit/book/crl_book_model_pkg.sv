@@ -306,6 +306,7 @@ package crl_book_model_pkg;
         BkNew:              process_new(msg, results);
         BkCancel, BkModify: process_named(msg, results);
         BkMassSession:      process_mass(msg, results);
+        BkMassInstrument:   process_mass_instrument(msg, results);
         BkState: begin
           crl_result_t result;
           state[msg.instrument] = msg.state;
@@ -477,6 +478,57 @@ package crl_book_model_pkg;
       end
     endfunction
 
+    function crl_reason_e mass_reason(crl_book_msg_t msg);
+      return (msg.aux_qty[7:0] != 0) ? crl_reason_e'(msg.aux_qty[7:0]) : RsnMassCancel;
+    endfunction
+
+    // Buys then sells, ticks upward, each level in queue order
+    function void process_mass_instrument(crl_book_msg_t msg, ref crl_result_t results[$]);
+      int unsigned count;
+      crl_result_t result;
+      count = 0;
+      for (int side = 0; side < 2; side++) begin
+        for (int unsigned tick = 0; tick < num_ticks; tick++) begin
+          int unsigned key;
+          int unsigned queue[$];
+          key = level_key(msg.instrument, side, tick);
+          if (level_empty(key)) continue;
+          queue = levels[key];
+          foreach (queue[index]) begin
+            int unsigned slot;
+            order_s      target;
+            slot = queue[index];
+            target = orders[slot];
+            if (msg.quantity[0] || target.session == msg.session) begin
+              result                   = blank(target.inst);
+              result.kind              = ResCancel;
+              result.reason            = mass_reason(msg);
+              result.order_id          = target.id;
+              result.order_session     = target.session;
+              result.price             = target.price;
+              result.quantity          = target.visible + target.hidden;
+              result.display           = target.visible;
+              result.flags.side        = target.side;
+              result.flags.was_resting = 1'b1;
+              result.pool_op           = PoolUnlinkFree;
+              results.push_back(result);
+              remove_from_level(slot);
+              remove_from_session(slot);
+              release_slot(target.id);
+              orders.delete(slot);
+              count++;
+            end
+          end
+        end
+      end
+      result               = blank(msg.instrument);
+      result.kind          = ResMassDone;
+      result.order_session = msg.session;
+      result.quantity      = count;
+      result.flags.last    = 1'b1;
+      results.push_back(result);
+    endfunction
+
     function void process_mass(crl_book_msg_t msg, ref crl_result_t results[$]);
       int unsigned count;
       crl_result_t result;
@@ -489,7 +541,7 @@ package crl_book_model_pkg;
           target                   = orders[slot];
           result                   = blank(target.inst);
           result.kind              = ResCancel;
-          result.reason            = RsnMassCancel;
+          result.reason            = mass_reason(msg);
           result.order_id          = target.id;
           result.order_session     = target.session;
           result.price             = target.price;

@@ -589,6 +589,12 @@ module tb_crl_book #(
 
     entry.msg = msg;
     model.process(msg, entry.expected);
+    if ($test$plusargs("trace")) begin
+      $display("[%0d] gseq %0d kind %0d inst %0d sess %0d id %0h tick %0d qty %0d", cycle,
+               msg.gseq, msg.kind, msg.instrument, msg.session, msg.order_id, msg.tick,
+               msg.quantity);
+      foreach (entry.expected[index]) $display("    expect %s", show(entry.expected[index]));
+    end
     window.push_back(entry);
     released++;
   endtask
@@ -675,12 +681,26 @@ module tb_crl_book #(
     return msg;
   endfunction
 
-  function automatic crl_book_msg_t mass_msg(int unsigned session);
+  function automatic crl_book_msg_t mass_msg(int unsigned session, bit disconnect = 1'b0);
     crl_book_msg_t msg;
     msg         = '0;
     msg.kind    = BkMassSession;
     msg.barrier = 1'b1;
     msg.session = SessionW'(session);
+    msg.aux_qty = QtyW'(disconnect ? RsnDisconnect : RsnMassCancel);
+    return msg;
+  endfunction
+
+  function automatic crl_book_msg_t mass_inst_msg(int unsigned inst, int unsigned session,
+                                                  bit all_sessions);
+    crl_book_msg_t msg;
+    msg            = '0;
+    msg.kind       = BkMassInstrument;
+    msg.barrier    = 1'b1;
+    msg.instrument = InstW'(inst);
+    msg.session    = SessionW'(session);
+    msg.quantity   = QtyW'(all_sessions);
+    msg.aux_qty    = QtyW'(RsnMassCancel);
     return msg;
   endfunction
 
@@ -772,7 +792,12 @@ module tb_crl_book #(
         release_message(state_msg(inst, StateContinuous));
       end else if (choice < 98) begin
         wait_idle();
-        release_message(mass_msg(session));
+        unique case ($urandom_range(3))
+          0: release_message(mass_msg(session));
+          1: release_message(mass_msg(session, 1'b1));
+          2: release_message(mass_inst_msg(inst, session, 1'b0));
+          default: release_message(mass_inst_msg(inst, session, 1'b1));
+        endcase
       end else begin
         crl_book_msg_t msg;
         msg            = '0;

@@ -151,7 +151,7 @@ module tb_crl_dispatch #(
   endfunction
 
   // A waiting message may issue when nothing older on its instrument and no
-  // older barrier is unfinished; a barrier also needs the head and an idle pipe
+  // older barrier is unfinished. A barrier also needs the head and an idle pipe.
   function automatic bit eligible(int index);
     if (msgs[index].state != MsgWaiting) return 1'b0;
     for (int older = retired; older < index; older++) begin

@@ -185,8 +185,8 @@ module tb_crl_risk #(
         instruments[instrument].defined;
   endfunction
 
-  // Price to tick: negative offsets and ticks past the ladder are outside it,
-  // an inexact offset is off tick
+  // Negative offsets and ticks past the ladder are outside it, and an inexact
+  // offset is off tick
   function automatic crl_reason_e price_check(int instrument, logic [31:0] price, output int tick);
     longint offset = longint'($signed(price)) - longint'($signed(instruments[instrument].base));
     tick = 0;
@@ -845,8 +845,8 @@ module tb_crl_risk #(
       next_rob_index = (next_rob_index + 1) % Cfg.MaxInFlight;
       predict(entry);
       expected.push_back(entry);
-      // Inputs change at the falling edge; in_ready depends on state only,
-      // so its value there is the one the next rising edge sees
+      // Inputs change at the falling edge. in_ready depends on state only, so
+      // its value there is the one the next rising edge sees.
       in_valid = 1'b1;
       in_msg   = entry.msg;
       forever begin
