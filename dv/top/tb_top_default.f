@@ -1,5 +1,7 @@
++define+CRL_TB_REGS_DPI
 +incdir+dv/common
 -f rtl/crl_default.f
+sw/crl_regs_dpi.c
 dv/common/crl_tb_pkg.sv
 dv/common/crl_tb_time.sv
 dv/common/crl_tb_gateway.sv

@@ -10,6 +10,7 @@ package tb_top_pkg;
 
 `ifdef CRL_TB_REGS_DPI
   import "DPI-C" function int crl_reg_offset(input string name);
+  import "DPI-C" function int crl_counter_index(input string name);
 `endif
 
   class crl_tb_env;
@@ -25,9 +26,9 @@ package tb_top_pkg;
       reg_table();
     endfunction
 
-    // ------------------------------------------------------------------------
+    // -------------------------------------------------------------------------
     // Registers
-    // ------------------------------------------------------------------------
+    // -------------------------------------------------------------------------
 
     logic [15:0] reg_address[string];
 
@@ -42,8 +43,8 @@ package tb_top_pkg;
           "FUTURE_BOUND",
           "IDLE_BOUND",
           "PORT_TIMEOUT",
-          "RING_BASE_LO",
-          "RING_BASE_HI",
+          "RING_BASE_LOW",
+          "RING_BASE_HIGH",
           "RING_SIZE",
           "HOST_READ_PTR",
           "WRITE_PTR",
@@ -56,7 +57,7 @@ package tb_top_pkg;
           "PORT_FAILED",
           "COD_REQUEST",
           "MAILBOX_CTRL",
-          "MAILBOX_DATA",
+          "MAILBOX_DATA0",
           "COUNTER_BASE"
       };
 `ifdef CRL_TB_REGS_DPI
@@ -76,8 +77,8 @@ package tb_top_pkg;
           "FUTURE_BOUND": RegFutureBound,
           "IDLE_BOUND": RegIdleBound,
           "PORT_TIMEOUT": RegPortTimeout,
-          "RING_BASE_LO": RegRingBaseLow,
-          "RING_BASE_HI": RegRingBaseHigh,
+          "RING_BASE_LOW": RegRingBaseLow,
+          "RING_BASE_HIGH": RegRingBaseHigh,
           "RING_SIZE": RegRingSize,
           "HOST_READ_PTR": RegHostReadPtr,
           "WRITE_PTR": RegWritePtr,
@@ -90,7 +91,7 @@ package tb_top_pkg;
           "PORT_FAILED": RegPortFailed,
           "COD_REQUEST": RegCodRequest,
           "MAILBOX_CTRL": RegMailboxCtrl,
-          "MAILBOX_DATA": RegMailboxData,
+          "MAILBOX_DATA0": RegMailboxData,
           "COUNTER_BASE": RegCounterBase
       };
       foreach (names[i])
@@ -121,9 +122,15 @@ package tb_top_pkg;
     endtask
 
     // Counters are read low word first; the low read snapshots the high word
-    task read_counter(int unsigned index, output longint unsigned value);
+    task read_counter(string name, output longint unsigned value);
       logic [31:0] low;
       logic [31:0] high;
+      int unsigned index;
+`ifdef CRL_TB_REGS_DPI
+      index = crl_counter_index(name);
+`else
+      index = (name == "JOURNAL_RETRY") ? 12 : (name == "RETIRE_MSG") ? 9 : 0;
+`endif
       read_reg("COUNTER_BASE", low, 0, 2 * index);
       read_reg("COUNTER_BASE", high, 0, 2 * index + 1);
       value = {high, low};
@@ -138,7 +145,7 @@ package tb_top_pkg;
         polls++;
         if (polls > 20000) $fatal(1, "APB: mailbox stays full");
       end while (status[1]);
-      for (int word = 0; word < 8; word++) write_reg("MAILBOX_DATA", frame[32*word+:32], 0, word);
+      for (int word = 0; word < 8; word++) write_reg("MAILBOX_DATA0", frame[32*word+:32], 0, word);
       write_reg("MAILBOX_CTRL", 32'h1, expect_error);
     endtask
 
@@ -157,9 +164,9 @@ package tb_top_pkg;
       end
     endtask
 
-    // ------------------------------------------------------------------------
+    // -------------------------------------------------------------------------
     // Testbench configuration
-    // ------------------------------------------------------------------------
+    // -------------------------------------------------------------------------
 
     typedef struct {
       int          port;
@@ -245,9 +252,9 @@ package tb_top_pkg;
       links[s].offset = (offset_max_ns == 0) ? 0 : rng.range(-offset_max_ns, offset_max_ns);
     endfunction
 
-    // --------------------------------------------------------------------------
+    // -------------------------------------------------------------------------
     // Sending
-    // --------------------------------------------------------------------------
+    // -------------------------------------------------------------------------
 
     // Sequenced frame of a session, with its next session sequence number
     function void submit(int session, crl_frame_t frame, int delay = -1, int port = -1);
@@ -332,9 +339,9 @@ package tb_top_pkg;
       end
     endtask
 
-    // --------------------------------------------------------------------------
+    // -------------------------------------------------------------------------
     // Reset and configuration
-    // --------------------------------------------------------------------------
+    // -------------------------------------------------------------------------
 
     task flush_ports();
       for (int port = 0; port < int'(cfg.NumPorts); port++) port_queue[port].delete();
@@ -385,8 +392,8 @@ package tb_top_pkg;
       skew_ns = skew;
       write_reg("SKEW", 32'(skew));
       write_reg("PORT_TIMEOUT", port_timeout);
-      write_reg("RING_BASE_LO", 32'(RingBase));
-      write_reg("RING_BASE_HI", 32'(RingBase >> 32));
+      write_reg("RING_BASE_LOW", 32'(RingBase));
+      write_reg("RING_BASE_HIGH", 32'(RingBase >> 32));
       write_reg("RING_SIZE", 32'(ring_size));
       write_reg("HOST_READ_PTR", 0);
       write_reg("JOURNAL_CTRL", (32'(durable) << 8) | 32'(retry_limit));
@@ -400,9 +407,9 @@ package tb_top_pkg;
       drain(100_000, "configuration");
     endtask
 
-    // --------------------------------------------------------------------------
+    // -------------------------------------------------------------------------
     // Traffic
-    // --------------------------------------------------------------------------
+    // -------------------------------------------------------------------------
 
     // Resting order of a session in the model, or -1
     function longint pick_order(int session);
@@ -513,9 +520,9 @@ package tb_top_pkg;
       mem_b_delay_max      = b_delay;
     endtask
 
-    // --------------------------------------------------------------------------
+    // -------------------------------------------------------------------------
     // Checks used by several tests
-    // --------------------------------------------------------------------------
+    // -------------------------------------------------------------------------
 
     function longint find_resting(int session, int instrument, int tick);
       for (int slot = 0; slot < int'(cfg.NumOrders); slot++)
@@ -569,9 +576,9 @@ package tb_top_pkg;
     // Top-level test scenarios
     // ============================================================================
 
-    // ----------------------------------------------------------------------------
+    // -------------------------------------------------------------------------
     // Basic traffic
-    // ----------------------------------------------------------------------------
+    // -------------------------------------------------------------------------
 
     task test_smoke();
       int unsigned earlier;
@@ -602,9 +609,9 @@ package tb_top_pkg;
         tb_error($sformatf("random: only %0d messages journaled", scoreboard.messages));
     endtask
 
-    // ----------------------------------------------------------------------------
+    // -------------------------------------------------------------------------
     // Error cases
-    // ----------------------------------------------------------------------------
+    // -------------------------------------------------------------------------
 
     task test_errors();
       crl_frame_t frame;
@@ -669,6 +676,12 @@ package tb_top_pkg;
       submit_raw(0, frame, ExpRejected, RsnFutureTimestamp);
       drain();
 
+      // A frame stamped all ones must not hold up the other port
+      frame.timestamp = '1;
+      submit_raw(0, frame, ExpRejected, RsnFutureTimestamp);
+      submit(1, limit(0, SideSell, 40, 5));
+      drain();
+
       // Front checks, sequenced and journaled
       submit(0, limit(0, SideBuy, 10, 5));
       submit(0, make_new_order(0, 0, cfg.NumInstruments, SideBuy, OrdLimit, TifDay, 2000, 5));
@@ -722,9 +735,9 @@ package tb_top_pkg;
       drain();
     endtask
 
-    // ----------------------------------------------------------------------------
+    // -------------------------------------------------------------------------
     // Reset
-    // ----------------------------------------------------------------------------
+    // -------------------------------------------------------------------------
 
     task test_reset_mid_traffic();
       logic [31:0] data;
@@ -766,9 +779,9 @@ package tb_top_pkg;
       submit(1, make_new_order(0, 0, 1, SideSell, OrdLimit, TifDay, price_at(1, 20), 10));
     endtask
 
-    // ----------------------------------------------------------------------------
+    // -------------------------------------------------------------------------
     // Determinism
-    // ----------------------------------------------------------------------------
+    // -------------------------------------------------------------------------
 
     typedef struct {
       int         session;
@@ -790,7 +803,7 @@ package tb_top_pkg;
         port_heartbeat_interval[port] = heartbeat_interval;
       if (run == 0) backpressure(90, 5, 90, 5);
       else backpressure(50, 40, 40, 60);
-      base = TimeStart + 64'd400_000;
+      base = TimeStart + 64'd100_000;
       while (now_ns < base - 64'd5000) @(tick);
 
       // Frames carry planned stamps and leave within the skew window
@@ -873,9 +886,9 @@ package tb_top_pkg;
                run_reports[0].size(), run_feed[0].size(), run_ring[0].size());
     endtask
 
-    // ----------------------------------------------------------------------------
+    // -------------------------------------------------------------------------
     // Journal
-    // ----------------------------------------------------------------------------
+    // -------------------------------------------------------------------------
 
     task test_journal_error_retry();
       longint unsigned retries;
@@ -885,7 +898,7 @@ package tb_top_pkg;
       drain();
       if (mem_errors_sent < 3)
         tb_error($sformatf("only %0d error responses sent", mem_errors_sent));
-      read_counter(12, retries);
+      read_counter("JOURNAL_RETRY", retries);
       if (retries < mem_errors_sent)
         tb_error($sformatf(
                  "journal_retry counter %0d after %0d error responses", retries, mem_errors_sent));
@@ -941,9 +954,9 @@ package tb_top_pkg;
       submit(10, make_mass_cancel(0, 0, 4));
     endtask
 
-    // ----------------------------------------------------------------------------
+    // -------------------------------------------------------------------------
     // Output ports
-    // ----------------------------------------------------------------------------
+    // -------------------------------------------------------------------------
 
     task test_slow_port();
       logic [31:0] failed;
@@ -983,9 +996,9 @@ package tb_top_pkg;
       submit_reject(8, limit(0, SideBuy, 12, 7), RsnSessionDisabled);
     endtask
 
-    // ----------------------------------------------------------------------------
+    // -------------------------------------------------------------------------
     // Named orders and modify
-    // ----------------------------------------------------------------------------
+    // -------------------------------------------------------------------------
 
     task test_wrong_instrument_cancel();
       longint id;
@@ -1051,9 +1064,9 @@ package tb_top_pkg;
       submit(0, limit(2, SideSell, mid_tick - 1, 6));
     endtask
 
-    // ----------------------------------------------------------------------------
+    // -------------------------------------------------------------------------
     // Fill-or-kill with self-trade prevention
-    // ----------------------------------------------------------------------------
+    // -------------------------------------------------------------------------
 
     task test_fok_stp_prescan();
       configure();
@@ -1087,9 +1100,9 @@ package tb_top_pkg;
              0, 0, 3, SideBuy, OrdLimit, TifFok, price_at(3, 10), 50, 0, 0, StpCancelResting));
     endtask
 
-    // ----------------------------------------------------------------------------
+    // -------------------------------------------------------------------------
     // Order pool
-    // ----------------------------------------------------------------------------
+    // -------------------------------------------------------------------------
 
     task test_pool_exhaustion();
       longint first_id;
@@ -1119,9 +1132,9 @@ package tb_top_pkg;
       drain();
     endtask
 
-    // ----------------------------------------------------------------------------
+    // -------------------------------------------------------------------------
     // Corner cases of the requirements
-    // ----------------------------------------------------------------------------
+    // -------------------------------------------------------------------------
 
     task test_corner_sweep_edge();
       int levels;
@@ -1205,9 +1218,79 @@ package tb_top_pkg;
       admin(make_state(7, StateContinuous));
     endtask
 
-    // ----------------------------------------------------------------------------
+    // -------------------------------------------------------------------------
     // Measurements
-    // ----------------------------------------------------------------------------
+    // -------------------------------------------------------------------------
+
+    // ------------------------------------------------------------------------
+    // Auction
+    // ------------------------------------------------------------------------
+
+    // Buys 100 at tick 20 and 50 at 15, sells 100 at 10 and 50 at 18: the best
+    // uncross ticks are 16 and 17, inside a gap between occupied levels
+    task auction_round(int instrument, int reference);
+      admin(make_state(instrument, StateCall));
+      drain();
+      submit(1, limit(instrument, SideBuy, 20, 100));
+      submit(3, limit(instrument, SideBuy, 15, 50));
+      submit(0, limit(instrument, SideSell, 10, 100));
+      submit(7, limit(instrument, SideSell, 18, 50));
+      drain();
+      write_reg("INDICATIVE", 400);
+      repeat (2000) @(tick);
+      write_reg("INDICATIVE", 0);
+      drain();
+      admin(make_ref_price(instrument, price_at(instrument, reference)));
+      admin(make_state(instrument, StateContinuous));
+      drain();
+    endtask
+
+    task test_auction_uncross();
+      configure();
+      auction_round(6, 17);
+      auction_round(7, 5);
+      if (scoreboard.model.best_tick(
+              6, SideBuy
+          ) != 15 || scoreboard.model.best_tick(
+              6, SideSell
+          ) != 18)
+        tb_error("auction: book after the uncross is not the expected remainder");
+    endtask
+
+    // A sweep still in flight when a halt for its instrument is sequenced
+    task test_halt_in_flight_state();
+      configure();
+      for (int i = 0; i < 20; i++) submit(1 + 2 * (i % 3), limit(6, SideSell, 10 + i, 5));
+      drain();
+      links[0].offset = 0;
+      submit(0, limit(6, SideBuy, 29, 100), 0);
+      admin(make_state(6, StateHalted));
+      submit(0, limit(6, SideBuy, 29, 5), 0);
+      drain();
+      admin(make_state(6, StateContinuous));
+      submit(0, limit(6, SideBuy, 29, 5), 0);
+    endtask
+
+    task test_iceberg_sweep_rate();
+      int fills;
+      int events_before;
+      quiet_setup();
+      fills = 60;
+      for (int i = 0; i < 6; i++)
+        submit(1 + 2 * (i % 4), make_new_order(
+               0, 0, 3, SideSell, OrdIceberg, TifDay, price_at(3, 10 + i), 100, 10), 0);
+      drain();
+      events_before = feed_event_cycle.size();
+      submit(0, limit(3, SideBuy, 15, 10 * fills), 0);
+      drain();
+      if (feed_event_cycle.size() < events_before + fills) begin
+        tb_error("iceberg sweep: fills missing on the feed");
+        return;
+      end
+      $display(
+          "MEASURED iceberg_sweep_cycles_per_fill %0.2f",
+          real'(feed_event_cycle[events_before+fills-1] - feed_event_cycle[events_before]) / real'(fills - 1));
+    endtask
 
     task quiet_setup();
       offset_max_ns  = 0;
@@ -1249,17 +1332,12 @@ package tb_top_pkg;
       events_before = feed_event_cycle.size();
       for (int i = 0; i < count; i++) begin
         int session;
-        session = traffic_sessions[i%traffic_sessions.size()];
-        submit(session, limit(
-               (instruments == 1) ? 3 : i % instruments,
-               rng.chance(
-                   50
-               ),
-               rng.chance(
-                   50
-               ) ? 2 : int'(cfg.NumTicks) - 3,
-               1
-               ), 0);
+        bit side;
+        int instrument;
+        session    = traffic_sessions[i%traffic_sessions.size()];
+        side       = rng.chance(50);
+        instrument = (instruments == 1) ? 3 : i % instruments;
+        submit(session, limit(instrument, side, (side == SideBuy) ? 2 : mid_tick * 2 - 3, 1), 0);
       end
       drain(200_000);
       if (feed_event_cycle.size() < events_before + count) begin
@@ -1295,9 +1373,9 @@ package tb_top_pkg;
           real'(feed_event_cycle[events_before+fills-1] - feed_event_cycle[events_before]) / real'(fills - 1));
     endtask
 
-    // ----------------------------------------------------------------------------
+    // -------------------------------------------------------------------------
     // Dispatch
-    // ----------------------------------------------------------------------------
+    // -------------------------------------------------------------------------
 
     task run_test(string name);
       if (cfg.NumInstruments >= 8 && cfg.NumTicks >= 64) begin
@@ -1328,6 +1406,9 @@ package tb_top_pkg;
           "top_throughput_8inst":          measure_throughput(8, "throughput_8inst");
           "top_throughput_1inst":          measure_throughput(1, "throughput_1inst");
           "top_sweep_rate":                test_sweep_rate();
+          "top_iceberg_sweep_rate":        test_iceberg_sweep_rate();
+          "top_auction_uncross":           test_auction_uncross();
+          "top_halt_in_flight_state":      test_halt_in_flight_state();
           default:                         $fatal(1, "unknown test %s", name);
         endcase
       end else begin
@@ -1335,9 +1416,9 @@ package tb_top_pkg;
       end
     endtask
 
-    // ------------------------------------------------------------------------
+    // -------------------------------------------------------------------------
     // Main
-    // ------------------------------------------------------------------------
+    // -------------------------------------------------------------------------
 
     task run(string name, int unsigned test_seed);
       seed               = test_seed;

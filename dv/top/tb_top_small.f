@@ -1,6 +1,8 @@
 +define+CRL_BUILD_SMALL
++define+CRL_TB_REGS_DPI
 +incdir+dv/common
 -f rtl/crl_small.f
+sw/crl_regs_dpi.c
 dv/common/crl_tb_pkg.sv
 dv/common/crl_tb_time.sv
 dv/common/crl_tb_gateway.sv
