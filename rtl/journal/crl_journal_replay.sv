@@ -52,9 +52,9 @@ module crl_journal_replay #(
   localparam int unsigned PageBits = 12;
   localparam int unsigned PageUnitW = PageBits - UnitShift;
   localparam int unsigned PageUnits = 1 << PageUnitW;
-  localparam int unsigned MaxBurst = 16;
+  localparam int unsigned MaxBurst = 8;
   localparam int unsigned BurstCountW = $clog2(MaxBurst + 1);
-  localparam int unsigned ReadDepth = 32;
+  localparam int unsigned ReadDepth = 16;
   localparam int unsigned ReadCountW = $clog2(ReadDepth + 1);
   localparam int unsigned CompareDepth = 8;
   localparam int unsigned CompareCountW = $clog2(CompareDepth + 1);

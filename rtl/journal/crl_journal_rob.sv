@@ -36,6 +36,7 @@ module crl_journal_rob #(
 
   localparam int unsigned Entries = Cfg.MaxInFlight;
   localparam int unsigned IndexW = rob_w(Cfg);
+  localparam int unsigned Rows = 2 ** IndexW;
   localparam int unsigned StoredResults = 2;
   localparam int unsigned StoredCountW = 2;
   localparam int unsigned PassDepth = 8;
@@ -58,21 +59,25 @@ module crl_journal_rob #(
   // Entry storage
   // --------------------------------------------------------------------------
 
-  logic          [Entries-1:0] entry_valid_q;
-  stored_count_t               stored_count_q  [Entries];
-  logic          [  GseqW-1:0] gseq_q          [Entries];
-  crl_frame_t                  frame_q         [Entries];
-  crl_result_t                 stored_q        [Entries] [StoredResults];
+  // Packed arrays keep the entries as plain flops. An unpacked array would be
+  // inferred as a memory, and the flow refuses memories over 4,096 bits.
+  // Rows beyond MaxInFlight are never written. A full power of two keeps
+  // every index in range, which Verilator needs at MaxInFlight 1.
+  logic          [Rows-1:0]                    entry_valid_q;
+  stored_count_t [Rows-1:0]                    stored_count_q;
+  logic          [Rows-1:0][        GseqW-1:0] gseq_q;
+  crl_frame_t    [Rows-1:0]                    frame_q;
+  crl_result_t   [Rows-1:0][StoredResults-1:0] stored_q;
 
-  index_t                      select_head_q;
-  index_t                      retire_head_q;
-  logic                        started_q;
-  stored_count_t               drained_q;
+  index_t                                      select_head_q;
+  index_t                                      retire_head_q;
+  logic                                        started_q;
+  stored_count_t                               drained_q;
 
-  index_t                      write_index;
-  index_t                      result_index;
-  logic                        result_to_pass;
-  logic                        result_to_store;
+  index_t                                      write_index;
+  index_t                                      result_index;
+  logic                                        result_to_pass;
+  logic                                        result_to_store;
 
   assign write_index     = rob_entry_i.rob_index[IndexW-1:0];
   assign result_index    = result_i.rob_index[IndexW-1:0];
@@ -84,10 +89,8 @@ module crl_journal_rob #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      entry_valid_q <= '0;
-      for (int i = 0; i < Entries; i++) begin
-        stored_count_q[i] <= '0;
-      end
+      entry_valid_q  <= '0;
+      stored_count_q <= '0;
     end else begin
       if (rob_valid_i) begin
         entry_valid_q[write_index]  <= 1'b1;

@@ -354,7 +354,7 @@ module crl_journal_writer #(
 
   // Pointers carry one wrap bit. Order of the four: head (oldest not yet
   // committed), response, issue, tail.
-  desc_t                     desc_q    [DescDepth];
+  desc_t     [DescDepth-1:0] desc_q;
   logic      [DescDepth-1:0] desc_ok_q;
   desc_ptr_t                 tail_q;
   desc_ptr_t                 issue_q;
