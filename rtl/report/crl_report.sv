@@ -101,6 +101,7 @@ module crl_report #(
   logic                                    head_valid;
   logic                                    head_pop;
   crl_retire_t                             head;
+  logic                                    retire_queue_ready;
   logic        [$clog2(RetireDepth+1)-1:0] unused_retire_count;
 
   crl_fifo #(
@@ -110,14 +111,16 @@ module crl_report #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (retire_valid_i),
-      .in_ready_o (retire_ready_o),
+      .in_valid_i (retire_valid_i & !walking_q),
+      .in_ready_o (retire_queue_ready),
       .in_data_i  (retire_i),
       .out_valid_o(head_valid),
       .out_ready_i(head_pop),
       .out_data_o (head),
       .count_o    (unused_retire_count)
   );
+
+  assign retire_ready_o = retire_queue_ready & !walking_q;
 
   // --------------------------------------------------------------------------
   // Stage 0: map the result, read the tables
@@ -401,12 +404,25 @@ module crl_report #(
   );
 
   // Durable output holds the beat until its own result record is committed.
+  // The comparison is registered against the previous cycle's commit count,
+  // which can only delay a release by one cycle because the count never falls.
   // Suppressed beats skip the hold because replay writes no journal.
+  logic s1_committed;
+  logic s2_committed;
+  logic committed_q;
   logic committed;
 
-  assign committed = s2_suppress_q | !settings_i.durable | ($signed(
-      commit_units_i - s2_units_q
-  ) >= 0);
+  assign s1_committed = ($signed(commit_units_i - s1_units_q) >= 0);
+  assign s2_committed = ($signed(commit_units_i - s2_units_q) >= 0);
+  assign committed    = s2_suppress_q | !settings_i.durable | committed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      committed_q <= 1'b0;
+    end else begin
+      committed_q <= s1_advance ? s1_committed : s2_committed;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Port arbitration
