@@ -153,6 +153,12 @@ module crl_match #(
     StUnlink2,
     StUnlink3,
     StSettle,
+    StInstRow,
+    StInstBits,
+    StInstFind,
+    StInstLevel,
+    StInstOrder0,
+    StInstOrder1,
     StWalkHead,
     StWalkHeadData,
     StWalk0,
@@ -169,7 +175,9 @@ module crl_match #(
     OpCross,
     OpRemainder,
     OpWalk,
-    OpMassDone
+    OpMassDone,
+    OpInstOrder,
+    OpInstNext
   } op_e;
 
   typedef enum logic [1:0] {
@@ -210,7 +218,6 @@ module crl_match #(
   crl_inst_dyn_t                    dyn_q;
   bits_t                            opp_bits_q;
   bits_t                            own_bits_q;
-  logic                             best_found_q;
   logic                             blocked_q;
   logic            [     TickW-1:0] best_tick_q;
   logic                             crossing_q;
@@ -232,6 +239,12 @@ module crl_match #(
   logic            [     SlotW-1:0] link_prev_q;
   logic            [     SlotW-1:0] walk_next_q;
   logic                             walk_next_valid_q;
+  logic                             walk_instrument_q;
+  crl_side_e                        walk_side_q;
+  logic                             walk_first_q;
+  logic            [     TickW-1:0] walk_tick_q;
+  logic            [          15:0] walk_left_q;
+  logic                             walk_level_loaded_q;
   logic            [SettleBits-1:0] settle_q;
 
   logic                             result_valid_q;
@@ -254,17 +267,28 @@ module crl_match #(
   logic                             ffs_have_found;
   logic            [     TickW-1:0] ffs_have_tick;
 
-  assign opp_row         = {msg_q.instrument, ~agg_q.side};
-  assign own_row         = {msg_q.instrument, agg_q.side};
-  assign target_row      = {target_q.instrument, target_q.side};
-  assign target_slot     = SlotW'(msg_q.order_id[IdSlotBits-1:0]);
-  assign target_in_range = 32'(msg_q.order_id[IdSlotBits-1:0]) < Cfg.NumOrders;
-  assign agg_slot        = SlotW'(agg_q.id[IdSlotBits-1:0]);
-  assign is_head         = msg_q.rob_index == rob_head_i;
+  logic            [       InstW:0] walk_row;
+  logic                             walk_all_sessions;
+  crl_reason_e                      mass_reason;
 
-  assign ffs_have        = ffs_valid_i || ffs_done_q;
-  assign ffs_have_found  = ffs_valid_i ? ffs_found_i : ffs_found_q;
-  assign ffs_have_tick   = ffs_valid_i ? ffs_index_i : ffs_tick_q;
+  // An admin mass cancel covers every session; the front marks it with a
+  // quantity of one and passes the cancel reason in aux_qty.
+  assign walk_row = {msg_q.instrument, walk_side_q};
+  assign walk_all_sessions = msg_q.quantity[0];
+  assign mass_reason       = (msg_q.aux_qty[7:0] != 8'h00) ? crl_reason_e'(msg_q.aux_qty[7:0]) :
+                             RsnMassCancel;
+
+  assign opp_row = {msg_q.instrument, ~agg_q.side};
+  assign own_row = {msg_q.instrument, agg_q.side};
+  assign target_row = {target_q.instrument, target_q.side};
+  assign target_slot = SlotW'(msg_q.order_id[IdSlotBits-1:0]);
+  assign target_in_range = 32'(msg_q.order_id[IdSlotBits-1:0]) < Cfg.NumOrders;
+  assign agg_slot = SlotW'(agg_q.id[IdSlotBits-1:0]);
+  assign is_head = msg_q.rob_index == rob_head_i;
+
+  assign ffs_have = ffs_valid_i || ffs_done_q;
+  assign ffs_have_found = ffs_valid_i ? ffs_found_i : ffs_found_q;
+  assign ffs_have_tick = ffs_valid_i ? ffs_index_i : ffs_tick_q;
 
   function automatic logic crosses(input crl_side_e side, input logic [TickW-1:0] tick,
                                    input logic [TickW-1:0] limit);
@@ -532,6 +556,8 @@ module crl_match #(
       OpRemainder: return StRemainder;
       OpWalk:      return StWalk0;
       OpMassDone:  return StMassDone;
+      OpInstOrder: return StInstOrder0;
+      OpInstNext:  return StInstFind;
       default:     return StIdle;
     endcase
   endfunction
@@ -592,6 +618,7 @@ module crl_match #(
             BkNew:               state_d = StFetch0;
             BkCancel, BkModify:  state_d = StTarget0;
             BkMassSession:       state_d = StSettle;
+            BkMassInstrument:    state_d = StInstRow;
             BkState, BkRefPrice: state_d = StDyn0;
             default:             state_d = StMassDone;
           endcase
@@ -966,7 +993,7 @@ module crl_match #(
             result_d.kind = ResUnlink;
           end else begin
             result_d.kind       = ResCancel;
-            result_d.reason     = (unlink_mode_q == UnlinkMass) ? RsnMassCancel : RsnRequested;
+            result_d.reason     = (unlink_mode_q == UnlinkMass) ? mass_reason : RsnRequested;
             result_d.pool_op    = PoolUnlinkFree;
             result_d.flags.last = unlink_mode_q == UnlinkCancel;
           end
@@ -983,7 +1010,13 @@ module crl_match #(
         boundary = 1'b1;
         unique case (unlink_mode_q)
           UnlinkMove: boundary_op = OpCross;
-          UnlinkMass: boundary_op = walk_next_valid_q ? OpWalk : OpMassDone;
+          UnlinkMass: begin
+            if (walk_instrument_q) begin
+              boundary_op = (walk_left_q != 16'd1) ? OpInstOrder : OpInstNext;
+            end else begin
+              boundary_op = walk_next_valid_q ? OpWalk : OpMassDone;
+            end
+          end
           default:    boundary_op = OpDone;
         endcase
       end
@@ -1018,6 +1051,63 @@ module crl_match #(
 
       StWalk1: begin
         state_d = StUnlink0;
+      end
+
+      // ----------------------------------------------------------------------
+      // Instrument mass cancel: bitmap, then each level queue, buys first
+      // ----------------------------------------------------------------------
+
+      StInstRow: begin
+        bitmap_read_o     = 1'b1;
+        bitmap_read_row_o = walk_row;
+        state_d           = StInstBits;
+      end
+
+      StInstBits: begin
+        state_d = StInstFind;
+      end
+
+      StInstFind: begin
+        ffs_valid_o   = 1'b1;
+        ffs_highest_o = 1'b0;
+        ffs_bits_o    = walk_first_q ? own_bits_q : own_bits_q & beyond(SideBuy, walk_tick_q);
+        state_d       = StInstLevel;
+      end
+
+      StInstLevel: begin
+        if (ffs_have) begin
+          if (ffs_have_found) begin
+            level_req_o  = 1'b1;
+            level_row_o  = walk_row;
+            level_tick_o = ffs_have_tick;
+            state_d      = StInstOrder0;
+          end else if (walk_side_q == SideBuy) begin
+            state_d = StInstRow;
+          end else begin
+            boundary    = 1'b1;
+            boundary_op = OpMassDone;
+          end
+        end
+      end
+
+      StInstOrder0: begin
+        order_req_o  = 1'b1;
+        order_addr_o = walk_level_loaded_q ? ctx_q.cursor_slot : level_rdata_i.head;
+        next_req_o   = 1'b1;
+        next_addr_o  = walk_level_loaded_q ? ctx_q.cursor_slot : level_rdata_i.head;
+        state_d      = StInstOrder1;
+      end
+
+      StInstOrder1: begin
+        if (walk_all_sessions || order_rdata_i.session == msg_q.session) begin
+          if (!result_stall_i) begin
+            state_d = StUnlink0;
+          end
+        end else if (walk_left_q != 16'd1) begin
+          state_d = StInstOrder0;
+        end else begin
+          state_d = StInstFind;
+        end
       end
 
       StMassDone: begin
@@ -1161,6 +1251,10 @@ module crl_match #(
             ctx_q.phase     <= PhStart;
             ctx_q.remaining <= issue_i.msg.quantity;
           end
+          walk_instrument_q   <= issue_i.msg.kind == BkMassInstrument;
+          walk_side_q         <= SideBuy;
+          walk_first_q        <= 1'b1;
+          walk_level_loaded_q <= 1'b0;
         end
       end
 
@@ -1192,11 +1286,10 @@ module crl_match #(
       end
 
       StFetch3: begin
-        blocked_q    <= ffs_have_found && !crosses(agg_q.side, ffs_have_tick, limit_q);
-        best_found_q <= ffs_have_found;
-        best_tick_q  <= ffs_have_tick;
-        crossing_q   <= crossing_now;
-        cur_tick_q   <= ffs_have_tick;
+        blocked_q   <= ffs_have_found && !crosses(agg_q.side, ffs_have_tick, limit_q);
+        best_tick_q <= ffs_have_tick;
+        crossing_q  <= crossing_now;
+        cur_tick_q  <= ffs_have_tick;
       end
 
       StCross: begin
@@ -1273,11 +1366,46 @@ module crl_match #(
       StUnlink3: begin
         if (unlink_mode_q == UnlinkMass) begin
           ctx_q.cursor_slot <= walk_next_q;
+          walk_left_q       <= walk_left_q - 16'd1;
         end
       end
 
       StWalkHeadData: begin
         ctx_q.cursor_slot <= session_head_i;
+      end
+
+      StInstBits: begin
+        own_bits_q <= bitmap_read_data_i;
+      end
+
+      StInstLevel: begin
+        if (ffs_have) begin
+          walk_tick_q         <= ffs_have_tick;
+          walk_first_q        <= 1'b0;
+          walk_level_loaded_q <= 1'b0;
+          if (!ffs_have_found) begin
+            walk_side_q  <= SideSell;
+            walk_first_q <= 1'b1;
+          end
+        end
+      end
+
+      StInstOrder0: begin
+        if (!walk_level_loaded_q) begin
+          ctx_q.cursor_slot   <= level_rdata_i.head;
+          walk_left_q         <= level_rdata_i.count;
+          walk_level_loaded_q <= 1'b1;
+        end
+      end
+
+      StInstOrder1: begin
+        target_q      <= order_rdata_i;
+        walk_next_q   <= next_rdata_i;
+        unlink_mode_q <= UnlinkMass;
+        if (!(walk_all_sessions || order_rdata_i.session == msg_q.session)) begin
+          ctx_q.cursor_slot <= next_rdata_i;
+          walk_left_q       <= walk_left_q - 16'd1;
+        end
       end
 
       StWalk1: begin

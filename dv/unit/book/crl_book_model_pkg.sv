@@ -497,7 +497,7 @@ package crl_book_model_pkg;
           foreach (queue[index]) begin
             int unsigned slot;
             order_s      target;
-            slot = queue[index];
+            slot   = queue[index];
             target = orders[slot];
             if (msg.quantity[0] || target.session == msg.session) begin
               result                   = blank(target.inst);

@@ -590,9 +590,8 @@ module tb_crl_book #(
     entry.msg = msg;
     model.process(msg, entry.expected);
     if ($test$plusargs("trace")) begin
-      $display("[%0d] gseq %0d kind %0d inst %0d sess %0d id %0h tick %0d qty %0d", cycle,
-               msg.gseq, msg.kind, msg.instrument, msg.session, msg.order_id, msg.tick,
-               msg.quantity);
+      $display("[%0d] gseq %0d kind %0d inst %0d sess %0d id %0h tick %0d qty %0d", cycle, msg.gseq,
+               msg.kind, msg.instrument, msg.session, msg.order_id, msg.tick, msg.quantity);
       foreach (entry.expected[index]) $display("    expect %s", show(entry.expected[index]));
     end
     window.push_back(entry);
@@ -777,22 +776,35 @@ module tb_crl_book #(
           release_message(named(BkModify, inst, target.session, target.id, new_tick, new_quantity));
         end
       end else if (choice < 95) begin
-        // A named order that does not exist, or an old generation
-        release_message(named(
-                        BkCancel,
-                        inst,
-                        session,
-                        $urandom_range(
-                            Cfg.NumOrders - 1
-                        ) | (($urandom_range(
-                            3)) << IdSlotBits)
-                        ));
+        // A slot field beyond the pool, or a live order of this instrument
+        // under another generation. A slot that another instrument may be
+        // changing is never named, because the outcome then depends on issue
+        // timing.
+        if ($urandom_range(1) && Cfg.NumOrders < (1 << IdSlotBits)) begin
+          release_message(named(
+                          BkCancel,
+                          inst,
+                          session,
+                          Cfg.NumOrders + $urandom_range(
+                              (1 << IdSlotBits) - 1 - Cfg.NumOrders)
+                          ));
+        end else if (model.live_count(
+                inst
+            ) != 0 && model.pick_live(
+                inst, $urandom_range(model.live_count(inst) - 1), target
+            )) begin
+          release_message(
+              named(
+              BkCancel, inst, target.session, target.id + ((1 + $urandom_range(2)) << IdSlotBits)));
+        end
       end else if (choice < 97) begin
         release_message(state_msg(inst, $urandom_range(1) ? StateHalted : StateContinuous));
         release_message(state_msg(inst, StateContinuous));
       end else if (choice < 98) begin
         wait_idle();
-        unique case ($urandom_range(3))
+        unique case ($urandom_range(
+            3
+        ))
           0: release_message(mass_msg(session));
           1: release_message(mass_msg(session, 1'b1));
           2: release_message(mass_inst_msg(inst, session, 1'b0));
