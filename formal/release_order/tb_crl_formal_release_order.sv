@@ -1,0 +1,82 @@
+// ============================================================================
+// tb_crl_formal_release_order.sv
+// Random run of the sequencer release order proof wrapper
+// ============================================================================
+
+module tb_crl_formal_release_order;
+
+  localparam int unsigned Cycles = 20000;
+  localparam int unsigned WatchdogCycles = Cycles + 1000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned seed;
+  int unsigned cycle = 0;
+  int unsigned events = 0;
+
+  logic [1:0] time_step;
+  logic [2:0] skew;
+  logic [1:0] port_request;
+  logic [1:0] heartbeat;
+  logic [1:0][1:0] stamp_step;
+  logic control_request;
+  logic retire_request;
+  logic stop;
+  logic release_ready;
+
+  crl_formal_release_order u_dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .time_step_i      (time_step),
+      .skew_i           (skew),
+      .port_request_i   (port_request),
+      .heartbeat_i      (heartbeat),
+      .stamp_step_i     (stamp_step),
+      .control_request_i(control_request),
+      .retire_request_i (retire_request),
+      .stop_i           (stop),
+      .release_ready_i  (release_ready)
+  );
+
+  always #1 clk = ~clk;
+
+  // Random stimulus
+  always @(negedge clk) begin
+    time_step       <= 2'($urandom);
+    skew            <= (cycle % 4096 == 0) ? 3'($urandom) : skew;
+    port_request    <= 2'($urandom);
+    heartbeat       <= {$urandom_range(3) == 0, $urandom_range(3) == 0};
+    stamp_step      <= 4'($urandom);
+    control_request <= ($urandom_range(7) == 0);
+    retire_request  <= 1'($urandom_range(1));
+    stop            <= ($urandom_range(31) == 0);
+    release_ready   <= ($urandom_range(3) != 0);
+  end
+
+  // Progress and watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && (u_dut.released && u_dut.release_stamp == u_dut.last_release_stamp_q)) begin
+      events <= events + 1;
+    end
+    if (cycle > WatchdogCycles) begin
+      $fatal(1, "watchdog: no end after %0d cycles", cycle);
+    end
+  end
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (Cycles) @(posedge clk);
+    if (events == 0) begin
+      $error("no tied releases in %0d cycles", Cycles);
+    end else begin
+      $display("%0d tied releases in %0d cycles", events, Cycles);
+      $display("TEST PASSED");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,76 @@
+// ============================================================================
+// tb_crl_formal_rob_order.sv
+// Random run of the reorder buffer proof wrapper
+// ============================================================================
+
+module tb_crl_formal_rob_order;
+
+  localparam int unsigned Cycles = 20000;
+  localparam int unsigned WatchdogCycles = Cycles + 1000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned seed;
+  int unsigned cycle = 0;
+  int unsigned events = 0;
+
+  logic write_request;
+  logic complete;
+  logic result_request;
+  logic [1:0] result_select;
+  logic last_request;
+  logic retire_ready;
+  logic item_ready;
+
+  crl_formal_rob_order u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .write_request_i (write_request),
+      .complete_i      (complete),
+      .result_request_i(result_request),
+      .result_select_i (result_select),
+      .last_request_i  (last_request),
+      .retire_ready_i  (retire_ready),
+      .item_ready_i    (item_ready)
+  );
+
+  always #1 clk = ~clk;
+
+  // Random stimulus
+  always @(negedge clk) begin
+    write_request  <= 1'($urandom_range(1));
+    complete       <= ($urandom_range(3) == 0);
+    result_request <= 1'($urandom_range(1));
+    result_select  <= 2'($urandom);
+    last_request   <= ($urandom_range(2) == 0);
+    retire_ready   <= ($urandom_range(3) != 0);
+    item_ready     <= ($urandom_range(7) != 0);
+  end
+
+  // Progress and watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && (u_dut.retire_taken && u_dut.retire_ordinal_q > 1)) begin
+      events <= events + 1;
+    end
+    if (cycle > WatchdogCycles) begin
+      $fatal(1, "watchdog: no end after %0d cycles", cycle);
+    end
+  end
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (Cycles) @(posedge clk);
+    if (events == 0) begin
+      $error("no third or later results retired in %0d cycles", Cycles);
+    end else begin
+      $display("%0d third or later results retired in %0d cycles", events, Cycles);
+      $display("TEST PASSED");
+    end
+    $finish;
+  end
+
+endmodule
