@@ -89,7 +89,7 @@ module crl_tb_gateway
         else if ($urandom_range(99) >= port_gap_percent[Port]) valid = 1'b1;
       end
       rx_req_o <= valid ? beat_request(beat) : '0;
-      port_busy[Port] = busy;
+      port_busy[Port] = busy && current.frame.header.msg_type != MsgHeartbeat;
     end
   end
 

@@ -301,9 +301,13 @@ package tb_top_pkg;
       mailbox(frame);
     endtask
 
+    // Heartbeats do not count as traffic
     function bit ports_idle();
-      for (int port = 0; port < int'(cfg.NumPorts); port++)
-      if (port_queue[port].size() != 0 || port_busy[port]) return 1'b0;
+      for (int port = 0; port < int'(cfg.NumPorts); port++) begin
+        if (port_busy[port]) return 1'b0;
+        foreach (port_queue[port][i])
+        if (port_queue[port][i].frame.header.msg_type != MsgHeartbeat) return 1'b0;
+      end
       return 1'b1;
     endfunction
 
@@ -337,6 +341,9 @@ package tb_top_pkg;
           return;
         end
       end
+
+      // Quiet checkpoint: the feed-rebuilt books must equal the model's
+      void'(scoreboard.book.compare_model());
     endtask
 
     // -------------------------------------------------------------------------
