@@ -132,21 +132,20 @@ module crl_journal_replay #(
   logic                   ar_load;
   logic [ ReadCountW-1:0] read_count;
   logic                   fetch_fresh_q;
+  logic                   fetch_staged_q;
   logic [BurstCountW-1:0] fetch_beats_q;
   logic [           32:0] fetch_low_q;
+  ptr_t                   fetch_left_q;
+  ptr_t                   page_left_q;
   logic [BurstCountW-1:0] fetch_beats;
-  ptr_t                   fetch_left;
   ptr_t                   page_left;
 
-  // Bursts stop at the page end and at the replay end. Their length and low
-  // address are registered one cycle after the fetch pointer moves, so a
-  // burst goes out at most every other cycle.
+  // Bursts stop at the page end and at the replay end. Their length takes
+  // two register stages after the fetch pointer moves, so a burst goes out
+  // at most every third cycle.
   assign fetch_done = (fetch_ptr_q == settings_i.replay_end);
-  assign fetch_left = ((settings_i.replay_end - fetch_ptr_q) & ring_mask_q) >> UnitShift;
-  assign page_left = ptr_t'(PageUnits) - ptr_t'(fetch_ptr_q[PageBits-1:UnitShift]);
-  assign fetch_beats = BurstCountW'((fetch_left < page_left) ?
-                                    ((fetch_left < ptr_t'(MaxBurst)) ? fetch_left : ptr_t'(MaxBurst)) :
-                                    ((page_left < ptr_t'(MaxBurst)) ? page_left : ptr_t'(MaxBurst)));
+  assign page_left = (fetch_left_q < page_left_q) ? fetch_left_q : page_left_q;
+  assign fetch_beats = BurstCountW'((page_left < ptr_t'(MaxBurst)) ? page_left : ptr_t'(MaxBurst));
 
   // Reads are issued only with room in the read queue for every beat, so
   // r_ready can stay high.
@@ -158,8 +157,9 @@ module crl_journal_replay #(
     if (!rst_ni) begin
       ar_valid_q    <= 1'b0;
       fetch_ptr_q   <= '0;
-      fetch_fresh_q <= 1'b0;
-      outstanding_q <= '0;
+      fetch_staged_q <= 1'b0;
+      fetch_fresh_q  <= 1'b0;
+      outstanding_q  <= '0;
     end else begin
       if (ar_load) begin
         ar_valid_q <= 1'b1;
@@ -172,7 +172,8 @@ module crl_journal_replay #(
       end else if (ar_load) begin
         fetch_ptr_q <= (fetch_ptr_q + (ptr_t'(fetch_beats_q) << UnitShift)) & ring_mask_q;
       end
-      fetch_fresh_q <= !start && !ar_load;
+      fetch_staged_q <= !start && !ar_load;
+      fetch_fresh_q <= fetch_staged_q && !start && !ar_load;
 
       outstanding_q <= outstanding_q + (ar_load ? ReadCountW'(fetch_beats_q) : '0) -
                        ReadCountW'(axi_rsp_i.r_valid);
@@ -180,6 +181,8 @@ module crl_journal_replay #(
   end
 
   always_ff @(posedge clk_i) begin
+    fetch_left_q  <= ((settings_i.replay_end - fetch_ptr_q) & ring_mask_q) >> UnitShift;
+    page_left_q   <= ptr_t'(PageUnits) - ptr_t'(fetch_ptr_q[PageBits-1:UnitShift]);
     fetch_beats_q <= fetch_beats;
     fetch_low_q   <= {1'b0, settings_i.ring_base[31:0]} + {1'b0, fetch_ptr_q};
     if (ar_load) begin
@@ -229,6 +232,7 @@ module crl_journal_replay #(
   logic                            input_high_q;
   logic         [       UnitW-1:0] input_low_q;
   logic                            after_input_q;
+  logic                            synced_q;
   logic         [RecordCountW-1:0] record_count_q;
   logic         [       GseqW-1:0] next_gseq_q;
   logic                            msg_valid_q;
@@ -254,7 +258,7 @@ module crl_journal_replay #(
     end else if (input_high_q) begin
       unit_take = msg_free;
     end else if (unit_is_result) begin
-      unit_take = compare_ready;
+      unit_take = compare_ready || !synced_q;
     end else begin
       unit_take = 1'b1;
     end
@@ -262,7 +266,9 @@ module crl_journal_replay #(
 
   assign unit_pop           = active_q && !halted_q && unit_valid && unit_take;
   assign msg_load           = unit_pop && !unit_is_header && input_high_q;
-  assign compare_push       = unit_pop && unit_is_result;
+  // Results ahead of the first input record belong to a message that began
+  // before the replay range, so they are skipped.
+  assign compare_push       = unit_pop && unit_is_result && synced_q;
 
   assign expected_in.record = unit_data;
   assign expected_in.first  = after_input_q;
@@ -272,6 +278,7 @@ module crl_journal_replay #(
       parse_ptr_q    <= '0;
       input_high_q   <= 1'b0;
       after_input_q  <= 1'b0;
+      synced_q       <= 1'b0;
       record_count_q <= '0;
       next_gseq_q    <= '0;
       msg_valid_q    <= 1'b0;
@@ -287,6 +294,7 @@ module crl_journal_replay #(
         parse_ptr_q   <= settings_i.replay_begin;
         input_high_q  <= 1'b0;
         after_input_q <= 1'b0;
+        synced_q      <= 1'b0;
       end else if (unit_pop) begin
         parse_ptr_q <= (parse_ptr_q + ptr_t'(UnitBytes)) & ring_mask_q;
         if (page_unit == HeaderLowUnit) begin
@@ -296,6 +304,7 @@ module crl_journal_replay #(
         end else if (input_high_q) begin
           input_high_q   <= 1'b0;
           after_input_q  <= 1'b1;
+          synced_q       <= 1'b1;
           next_gseq_q    <= next_gseq_q + 1'b1;
           record_count_q <= record_count_q + 1'b1;
         end else if (unit_is_result) begin
@@ -417,7 +426,7 @@ module crl_journal_replay #(
 
   a_burst_in_page :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ar_load |-> fetch_beats_q != '0 && ptr_t'(fetch_beats_q) <= page_left);
+    ar_load |-> fetch_beats_q != '0 && ptr_t'(fetch_beats_q) <= page_left_q);
 `endif
 
 endmodule

@@ -88,6 +88,8 @@ module tb_crl_journal #(
   logic        [31:0] replay_end = '0;
   int unsigned        release_limit = 0;
   int unsigned        diverge_gseq = 0;
+  bit                 replay_wrap = 1'b0;
+  logic        [63:0] replay_first = 64'd1;
 
   initial begin
     void'($value$plusargs("test=%s", test_name));
@@ -137,6 +139,10 @@ module tb_crl_journal #(
       "journal_replay": begin
         ring_size = 32'h0004_0000;
       end
+      "journal_replay_wrap": begin
+        ring_size   = 32'h0000_4000;
+        replay_wrap = 1'b1;
+      end
       "journal_replay_divergence": begin
         ring_size      = 32'h0004_0000;
         replay_outputs = 1'b1;
@@ -158,7 +164,8 @@ module tb_crl_journal #(
       default:          $fatal(1, "tb_crl_journal: unknown test %s", test_name);
     endcase
     release_limit = messages;
-    if (test_name == "journal_replay" || test_name == "journal_replay_divergence") begin
+    if (test_name == "journal_replay" || test_name == "journal_replay_divergence" ||
+        test_name == "journal_replay_wrap") begin
       release_limit = messages / 2;
       diverge_gseq  = (test_name == "journal_replay_divergence") ? release_limit / 2 : 0;
     end
@@ -395,7 +402,7 @@ module tb_crl_journal #(
       return;
     end
     original = history[injected.gseq];
-    if (injected.gseq != 64'(replayed + 1) || injected.frame != original.frame) begin
+    if (injected.gseq != replay_first + 64'(replayed) || injected.frame != original.frame) begin
       fail($sformatf("replay message %0d does not match the journal", injected.gseq));
     end
     message           = new();
@@ -806,7 +813,7 @@ module tb_crl_journal #(
     ready = 1'b1;
 
     unique case (test_name)
-      "journal_replay", "journal_replay_divergence": begin
+      "journal_replay", "journal_replay_divergence", "journal_replay_wrap": begin
         // Live traffic fills half the ring's worth of messages; after a reset
         // the ring is replayed, and live traffic then carries on behind it.
         logic [31:0] saved_end;
@@ -821,10 +828,14 @@ module tb_crl_journal #(
         repeat (3) @(negedge clk);
         rst_n = 1'b1;
         repeat (5) @(negedge clk);
-        ready        = 1'b1;
-        replay_mode  = 1'b1;
-        replay_begin = '0;
-        replay_end   = saved_end;
+        ready = 1'b1;
+        replay_mode = 1'b1;
+        // A wrapped replay starts at the page after the write pointer, which
+        // still holds the previous lap, and runs through the ring end.
+        replay_begin = replay_wrap ? ((saved_end + PageBytes) & ~32'(PageBytes - 1)) & (ring_size - 1)
+                                   : '0;
+        replay_first = u_host.unit_read(ring_base + 64'(replay_begin + UnitBytes)) [63:0];
+        replay_end = saved_end;
         @(negedge clk);
         replay_start = 1'b1;
         @(negedge clk);
@@ -853,7 +864,8 @@ module tb_crl_journal #(
           $finish;
         end
 
-        wait (replayed == release_limit && retire_queue.size() == 0 && in_flight == 0);
+        wait (replay_first + 64'(replayed) == 64'(release_limit + 1) && retire_queue.size() == 0 &&
+              in_flight == 0);
         repeat (100) @(negedge clk);
         if (replay_divergence || mismatch_events != 0) begin
           fail("clean replay diverged");
