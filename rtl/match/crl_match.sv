@@ -125,6 +125,9 @@ module crl_match #(
   localparam logic [3:0] PhStart = 4'd0;
   localparam logic [3:0] PhMatch = 4'd1;
 
+  // Context flag: the aggressor remainder is owed a self-trade cancel
+  localparam int unsigned FlagStpCancel = 0;
+
   typedef logic [Cfg.NumTicks-1:0] bits_t;
 
   typedef enum logic [5:0] {
@@ -187,6 +190,13 @@ module crl_match #(
     UnlinkMass
   } unlink_e;
 
+  typedef enum logic [1:0] {
+    StpActNone,
+    StpActRemove,
+    StpActReduce,
+    StpActAggressor
+  } stp_action_e;
+
   typedef struct packed {
     logic [OrderIdW-1:0] id;
     crl_side_e           side;
@@ -195,6 +205,7 @@ module crl_match #(
     logic                post_only;
     logic                modify;
     logic [GroupW-1:0]   stp_group;
+    crl_stp_e            stp_mode;
     logic [SessionW-1:0] session;
     logic [TickW-1:0]    tick;
     logic [PriceW-1:0]   price;
@@ -219,6 +230,9 @@ module crl_match #(
   bits_t                            opp_bits_q;
   bits_t                            own_bits_q;
   logic                             blocked_q;
+  stp_action_e                      stp_action_q;
+  logic                             stp_both_q;
+  logic                             stp_cancel_q;
   logic            [     TickW-1:0] best_tick_q;
   logic                             crossing_q;
   crl_level_t                       level_q;
@@ -380,8 +394,49 @@ module crl_match #(
   assign post_only_reject = agg_q.post_only && crossing_now;
 
   // --------------------------------------------------------------------------
+  // Self-trade prevention against the head order
+  // --------------------------------------------------------------------------
+
+  stp_action_e            stp_action;
+  logic        [QtyW-1:0] head_leaves;
+  logic                   stp_hit;
+
+  assign head_leaves = order_rdata_i.visible + order_rdata_i.hidden;
+  assign stp_hit     = Cfg.EnStp && (agg_q.stp_mode != StpNone) && (agg_q.stp_group != '0) &&
+                       (order_rdata_i.stp_group == agg_q.stp_group);
+
+  always_comb begin
+    stp_action = StpActNone;
+    if (stp_hit) begin
+      unique case (agg_q.stp_mode)
+        StpCancelAggressor: stp_action = StpActAggressor;
+        StpDecrement: stp_action = (ctx_q.remaining >= head_leaves) ? StpActRemove : StpActReduce;
+        default: stp_action = StpActRemove;
+      endcase
+    end
+  end
+
+  // Decrement of a larger resting order keeps its place with a smaller total
+  logic       [QtyW-1:0] reduce_left;
+  logic       [QtyW-1:0] stp_visible;
+  logic       [QtyW-1:0] stp_hidden;
+  crl_level_t            stp_level;
+
+  assign reduce_left = head_q.visible + head_q.hidden - ctx_q.remaining;
+  assign stp_visible = min_qty(head_q.visible, reduce_left);
+  assign stp_hidden  = reduce_left - stp_visible;
+
+  always_comb begin
+    stp_level         = level_q;
+    stp_level.visible = level_q.visible - 48'(head_q.visible) + 48'(stp_visible);
+    stp_level.hidden  = level_q.hidden - 48'(head_q.hidden) + 48'(stp_hidden);
+  end
+
+  // --------------------------------------------------------------------------
   // Fill arithmetic
   // --------------------------------------------------------------------------
+
+  logic       [QtyW-1:0] op_remaining;
 
   logic       [QtyW-1:0] fill_visible;
   logic       [QtyW-1:0] fill_hidden;
@@ -391,6 +446,18 @@ module crl_match #(
   logic       [QtyW-1:0] fill_remaining;
   crl_level_t            fill_level;
 
+  // Aggressor quantity after the op: a fill, a decrement, or unchanged
+  always_comb begin
+    unique case (stp_action_q)
+      StpActNone: op_remaining = fill_remaining;
+      StpActRemove:
+      op_remaining = (agg_q.stp_mode == StpDecrement) ?
+                                   ctx_q.remaining - (head_q.visible + head_q.hidden) :
+                                   ctx_q.remaining;
+      default: op_remaining = '0;
+    endcase
+  end
+
   crl_match_fill #(
       .Cfg(Cfg)
   ) u_fill (
@@ -399,6 +466,7 @@ module crl_match #(
       .level_i       (level_q),
       .next_i        (next_slot_q),
       .fill_qty_i    (fill_qty_q),
+      .remove_i      (stp_action_q == StpActRemove),
       .visible_o     (fill_visible),
       .hidden_o      (fill_hidden),
       .refill_o      (fill_refill),
@@ -508,6 +576,7 @@ module crl_match #(
     new_agg.immediate = issue_i.msg.tif != TifDay;
     new_agg.post_only = issue_i.msg.post_only;
     new_agg.stp_group = issue_i.msg.stp_group;
+    new_agg.stp_mode = Cfg.EnStp ? issue_i.msg.stp_mode : StpNone;
     new_agg.session = issue_i.msg.session;
     new_agg.tick = issue_i.msg.tick;
     new_agg.price = issue_i.msg.price;
@@ -544,8 +613,9 @@ module crl_match #(
   assign issue_take = issue_valid_i && issue_ready_o;
   assign book_idle_o = (state_q == StIdle) && !issue_valid_i;
 
-  assign remainder_rests = !agg_q.market && !agg_q.immediate;
-  assign remainder_reason = !agg_q.market ? RsnIocRemainder :
+  assign remainder_rests = !agg_q.market && !agg_q.immediate && !stp_cancel_q;
+  assign remainder_reason = stp_cancel_q ? RsnSelfTrade :
+                            !agg_q.market ? RsnIocRemainder :
                             (band_active_q && blocked_q) ? RsnBandRemainder :
                             RsnMarketRemainder;
 
@@ -696,6 +766,8 @@ module crl_match #(
             boundary = 1'b1;
           end else if (ctx_q.phase == PhStart && agg_q.modify) begin
             state_d = StUnlink0;
+          end else if (stp_cancel_q) begin
+            state_d = StRemainder;
           end else if (crossing_now) begin
             level_req_o  = 1'b1;
             level_row_o  = opp_row;
@@ -736,7 +808,7 @@ module crl_match #(
       end
 
       StFill1: begin
-        state_d = StFill2;
+        state_d = (stp_action == StpActAggressor) ? StRemainder : StFill2;
       end
 
       StFill2: begin
@@ -747,6 +819,11 @@ module crl_match #(
         order_wdata_o.visible = fill_visible;
         order_wdata_o.hidden  = fill_hidden;
         order_wdata_o.in_use  = !fill_resting_done;
+        if (stp_action_q == StpActReduce) begin
+          order_wdata_o.visible = stp_visible;
+          order_wdata_o.hidden  = stp_hidden;
+          order_wdata_o.in_use  = 1'b1;
+        end
 
         if (fill_refill && level_q.count != 16'd1) begin
           next_req_o   = 1'b1;
@@ -759,7 +836,12 @@ module crl_match #(
           prev_wdata_o = level_q.tail;
         end
 
-        if (!fill_level_empty) begin
+        if (stp_action_q == StpActReduce) begin
+          level_req_o   = 1'b1;
+          level_we_o    = 1'b1;
+          level_tick_o  = cur_tick_q;
+          level_wdata_o = stp_level;
+        end else if (!fill_level_empty) begin
           level_req_o   = 1'b1;
           level_we_o    = 1'b1;
           level_tick_o  = cur_tick_q;
@@ -767,7 +849,7 @@ module crl_match #(
         end else begin
           bitmap_write_o      = 1'b1;
           bitmap_write_data_o = opp_bits_q & ~tick_bit(cur_tick_q);
-          if (fill_remaining != '0 && ffs_valid_i && ffs_found_i && crosses(
+          if (op_remaining != '0 && !stp_both_q && ffs_valid_i && ffs_found_i && crosses(
                   agg_q.side, ffs_index_i, limit_q
               )) begin
             level_req_o     = 1'b1;
@@ -798,7 +880,34 @@ module crl_match #(
         result_d.flags.last           = fill_remaining == '0;
         result_d.pool_op              = fill_resting_done ? PoolUnlinkFree : PoolNone;
         result_d.free_contra          = fill_remaining == '0;
-        state_d                       = StFill3;
+
+        // Self-trade outcomes replace the fill record
+        if (stp_action_q != StpActNone) begin
+          result_d.kind                 = (stp_action_q == StpActReduce) ? ResReduce : ResCancel;
+          result_d.reason               = RsnSelfTrade;
+          result_d.price                = head_q.price;
+          result_d.flags.refill         = 1'b0;
+          result_d.flags.aggressor_done = op_remaining == '0;
+          result_d.flags.last           = op_remaining == '0;
+          result_d.free_contra          = op_remaining == '0;
+          result_d.contra_leaves        = '0;
+          if (op_remaining != '0) begin
+            result_d.contra_id      = '0;
+            result_d.contra_session = '0;
+          end
+          if (stp_action_q == StpActReduce) begin
+            result_d.quantity = ctx_q.remaining;
+            result_d.leaves   = reduce_left;
+            result_d.display  = stp_visible;
+            result_d.pool_op  = PoolNone;
+          end else begin
+            result_d.quantity = head_q.visible + head_q.hidden;
+            result_d.leaves   = '0;
+            result_d.display  = head_q.visible;
+            result_d.pool_op  = PoolUnlinkFree;
+          end
+        end
+        state_d = StFill3;
       end
 
       StFill3: begin
@@ -812,6 +921,9 @@ module crl_match #(
         end
         if (ctx_q.remaining == '0) begin
           boundary = 1'b1;
+        end else if (stp_both_q) begin
+          boundary    = 1'b1;
+          boundary_op = OpRemainder;
         end else if (!level_empty_q || level_loaded_q) begin
           boundary    = 1'b1;
           boundary_op = OpFill;
@@ -1252,6 +1364,7 @@ module crl_match #(
             ctx_q.remaining <= issue_i.msg.quantity;
           end
           walk_instrument_q   <= issue_i.msg.kind == BkMassInstrument;
+          stp_cancel_q        <= issue_i.resume && issue_i.ctx.flags[FlagStpCancel];
           walk_side_q         <= SideBuy;
           walk_first_q        <= 1'b1;
           walk_level_loaded_q <= 1'b0;
@@ -1302,17 +1415,35 @@ module crl_match #(
       end
 
       StFill1: begin
-        head_q      <= order_rdata_i;
-        next_slot_q <= next_rdata_i;
-        fill_qty_q  <= min_qty(ctx_q.remaining, order_rdata_i.visible);
+        head_q       <= order_rdata_i;
+        next_slot_q  <= next_rdata_i;
+        fill_qty_q   <= min_qty(ctx_q.remaining, order_rdata_i.visible);
+        stp_action_q <= stp_action;
+        stp_both_q   <= stp_hit && agg_q.stp_mode == StpCancelBoth;
+        if (stp_action == StpActRemove) begin
+          fill_qty_q <= order_rdata_i.visible;
+        end else if (stp_action == StpActReduce) begin
+          fill_qty_q <= '0;
+        end
+        if (stp_action == StpActAggressor) begin
+          stp_cancel_q <= 1'b1;
+        end
       end
 
       StFill2: begin
-        ctx_q.remaining <= fill_remaining;
-        ctx_q.filled    <= ctx_q.filled + fill_qty_q;
-        level_empty_q   <= fill_level_empty;
-        level_loaded_q  <= level_read_next;
-        if (fill_level_empty) begin
+        ctx_q.remaining <= op_remaining;
+        if (stp_action_q == StpActNone) begin
+          ctx_q.filled <= ctx_q.filled + fill_qty_q;
+        end
+        if (stp_both_q) begin
+          stp_cancel_q               <= 1'b1;
+          ctx_q.flags[FlagStpCancel] <= 1'b1;
+        end
+        level_empty_q  <= fill_level_empty;
+        level_loaded_q <= level_read_next;
+        if (stp_action_q == StpActReduce) begin
+          level_q <= stp_level;
+        end else if (fill_level_empty) begin
           opp_bits_q <= opp_bits_q & ~tick_bit(cur_tick_q);
         end else begin
           level_q     <= fill_level;

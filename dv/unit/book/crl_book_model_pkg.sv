@@ -34,6 +34,7 @@ package crl_book_model_pkg;
     int unsigned      gen_bits;
     bit               en_iceberg;
     bit               en_price_band;
+    bit               en_stp;
 
     order_s           orders[int unsigned];
     int unsigned      levels[int unsigned]        [$];
@@ -45,7 +46,7 @@ package crl_book_model_pkg;
     int unsigned      free_ids                [$];
 
     function new(int unsigned orders_count, int unsigned ticks, int unsigned instruments,
-                 int unsigned slot_bits, bit iceberg, bit price_band);
+                 int unsigned slot_bits, bit iceberg, bit price_band, bit stp);
       num_orders      = orders_count;
       num_ticks       = ticks;
       num_instruments = instruments;
@@ -53,6 +54,7 @@ package crl_book_model_pkg;
       gen_bits        = OrderIdW - slot_bits;
       en_iceberg      = iceberg;
       en_price_band   = price_band;
+      en_stp          = stp;
       high_water      = 0;
       for (int unsigned inst = 0; inst < instruments; inst++) begin
         state[inst]     = StateClosed;
@@ -169,14 +171,33 @@ package crl_book_model_pkg;
     // Matching of an aggressor, then its remainder
     // ------------------------------------------------------------------------
 
+    function void self_cancel_aggressor(order_s agg, int unsigned remaining,
+                                        ref crl_result_t results[$]);
+      crl_result_t result;
+      result               = blank(agg.inst);
+      result.kind          = ResCancel;
+      result.reason        = RsnSelfTrade;
+      result.order_id      = agg.id;
+      result.order_session = agg.session;
+      result.price         = agg.price;
+      result.quantity      = remaining;
+      result.flags.side    = agg.side;
+      result.flags.last    = 1'b1;
+      result.pool_op       = PoolFree;
+      results.push_back(result);
+      release_slot(agg.id);
+    endfunction
+
     function void match_and_rest(crl_book_msg_t msg, order_s agg, int unsigned quantity, bit market,
                                  bit immediate, bit modify, int unsigned limit, bit band_active,
                                  ref crl_result_t results[$]);
+      crl_stp_e    stp_mode;
       int unsigned remaining;
       bit          stopped_at_limit;
       int unsigned opp_tick;
       bit          opp_side;
 
+      stp_mode         = modify ? StpNone : crl_stp_e'(msg.stp_mode);
       remaining        = quantity;
       stopped_at_limit = 1'b0;
       opp_side         = !agg.side;
@@ -196,6 +217,59 @@ package crl_book_model_pkg;
         end
         key  = level_key(agg.inst, opp_side, opp_tick);
         slot = levels[key][0];
+
+        // Self-trade prevention against the head order
+        if (en_stp && stp_mode != StpNone && agg.group != 0 && orders[slot].group == agg.group) begin
+          int unsigned leaves;
+          leaves = orders[slot].visible + orders[slot].hidden;
+          if (stp_mode == StpCancelAggressor) begin
+            self_cancel_aggressor(agg, remaining, results);
+            return;
+          end
+          result                   = blank(agg.inst);
+          result.reason            = RsnSelfTrade;
+          result.order_id          = orders[slot].id;
+          result.order_session     = orders[slot].session;
+          result.price             = orders[slot].price;
+          result.flags.side        = opp_side;
+          result.flags.was_resting = 1'b1;
+          if (stp_mode == StpDecrement && remaining < leaves) begin
+            int unsigned left;
+            left                 = leaves - remaining;
+            orders[slot].visible = (orders[slot].visible < left) ? orders[slot].visible : left;
+            orders[slot].hidden  = left - orders[slot].visible;
+            result.kind          = ResReduce;
+            result.quantity      = remaining;
+            result.leaves        = left;
+            result.display       = orders[slot].visible;
+            remaining            = 0;
+          end else begin
+            result.kind     = ResCancel;
+            result.quantity = leaves;
+            result.display  = orders[slot].visible;
+            result.pool_op  = PoolUnlinkFree;
+            if (stp_mode == StpDecrement) remaining -= leaves;
+            void'(levels[key].pop_front());
+            remove_from_session(slot);
+            release_slot(orders[slot].id);
+            orders.delete(slot);
+          end
+          if (remaining == 0) begin
+            result.contra_id            = agg.id;
+            result.contra_session       = agg.session;
+            result.flags.aggressor_done = 1'b1;
+            result.flags.last           = 1'b1;
+            result.free_contra          = 1'b1;
+            release_slot(agg.id);
+          end
+          results.push_back(result);
+          if (stp_mode == StpCancelBoth) begin
+            self_cancel_aggressor(agg, remaining, results);
+            return;
+          end
+          continue;
+        end
+
         fill = (remaining < orders[slot].visible) ? remaining : orders[slot].visible;
         orders[slot].visible -= fill;
         remaining -= fill;

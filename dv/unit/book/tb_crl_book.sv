@@ -622,6 +622,7 @@ module tb_crl_book #(
   // Message builders
   // --------------------------------------------------------------------------
 
+  bit          stp_random = 1'b1;
   int unsigned band_instrument = 2;
   int unsigned band_width = 5;
 
@@ -642,7 +643,8 @@ module tb_crl_book #(
     msg.kind       = BkNew;
     msg.instrument = InstW'(inst);
     msg.session    = SessionW'(session);
-    msg.stp_group  = GroupW'(session + 1);
+    msg.stp_group  = GroupW'(session / 2 + 1);
+    msg.stp_mode   = (stp_random && $urandom_range(1)) ? crl_stp_e'($urandom_range(4)) : StpNone;
     msg.side       = crl_side_e'(side);
     msg.ord_type   = ord_type;
     msg.tif        = tif;
@@ -1022,8 +1024,15 @@ module tb_crl_book #(
     void'($value$plusargs("retire_delay=%d", retire_delay_percent));
     void'($urandom(seed));
 
-    model = new(Cfg.NumOrders, Cfg.NumTicks, Cfg.NumInstruments, IdSlotBits, Cfg.EnIceberg,
-                Cfg.EnPriceBand);
+    model = new(
+        Cfg.NumOrders,
+        Cfg.NumTicks,
+        Cfg.NumInstruments,
+        IdSlotBits,
+        Cfg.EnIceberg,
+        Cfg.EnPriceBand,
+        Cfg.EnStp
+    );
     for (int unsigned inst = 0; inst < Cfg.NumInstruments; inst++) begin
       dyn_table[inst] = '0;
     end
