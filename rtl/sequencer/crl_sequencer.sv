@@ -117,19 +117,13 @@ module crl_sequencer #(
 
   // Admin frames take time_i when they are taken. The control watermark
   // trails that stamp by three cycles, so an admin frame is never late.
-  logic [63:0] time_q;
-  logic [63:0] time_d1_q;
-  logic [63:0] time_d2_q;
+  logic [2:0][63:0] time_history_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      time_q    <= '0;
-      time_d1_q <= '0;
-      time_d2_q <= '0;
+      time_history_q <= '0;
     end else begin
-      time_q    <= time_i;
-      time_d1_q <= time_q;
-      time_d2_q <= time_d1_q;
+      time_history_q <= {time_history_q[1:0], time_i};
     end
   end
 
@@ -170,7 +164,7 @@ module crl_sequencer #(
 
   assign input_valid[ControlPort] = ctl_valid_i;
   assign input_entry[ControlPort] = ctl_entry;
-  assign input_idle[ControlPort]  = time_d2_q;
+  assign input_idle[ControlPort]  = time_history_q[2];
   assign ctl_ready_o              = input_ready[ControlPort];
 
   for (genvar port = 0; port < NumInputs; port++) begin : gen_port
