@@ -16,7 +16,11 @@ module tb_crl_report;
     return cfg;
   endfunction
 
+`ifdef TB_CFG_DEFAULT
+  localparam crl_cfg_t Cfg = CfgDefault;
+`else
   localparam crl_cfg_t Cfg = test_cfg();
+`endif
 
   localparam int unsigned NumPorts = Cfg.NumPorts;
   localparam int unsigned NumSessions = Cfg.NumSessions;
@@ -379,6 +383,9 @@ module tb_crl_report;
   endfunction
 
   function automatic logic [11:0] random_session();
+    if ($urandom_range(0, 3) != 0) begin
+      return 12'($urandom_range(0, DefinedSessions + DisabledSessions + 3));
+    end
     return 12'($urandom_range(0, NumSessions + 3));
   endfunction
 
@@ -553,6 +560,7 @@ module tb_crl_report;
 
     always @(negedge clk) begin
       #2;
+      if (!rst_n) beat_index = 0;
       if (rst_n && tx_req[port].tvalid && tx_rsp[port].tready) begin
         if (beat_index == 0) begin
           commit_at_first = commit_units;
@@ -607,6 +615,7 @@ module tb_crl_report;
 
   always @(negedge clk) begin
     #2;
+    if (!rst_n) feed_beat_index = 0;
     if (rst_n && feed_req.tvalid && feed_rsp.tready) begin
       if (feed_beat_index == 0) begin
         feed_commit_at_first = commit_units;
@@ -763,7 +772,8 @@ module tb_crl_report;
     // Fills whose passive side sits on the slow port, plus other traffic
     for (int index = 0; index < 300; index++) begin
       last_accept = cycle;
-      send_beat(fill_beat(1, 4 * (index % 6), index % NumInstruments));
+      send_beat(fill_beat(
+                1, NumPorts * (index % (DefinedSessions / NumPorts)), index % NumInstruments));
       if (!port_failed[SlowPort] && cycle - last_accept > 4 * SlowTimeout) begin
         $error("retire stalled %0d cycles on the slow port", cycle - last_accept);
         errors++;
@@ -771,7 +781,8 @@ module tb_crl_report;
     end
     stall_limit = cycle + 50;
     for (int index = 0; index < 100; index++) begin
-      send_beat(fill_beat(1, 4 * (index % 6), index % NumInstruments));
+      send_beat(fill_beat(
+                1, NumPorts * (index % (DefinedSessions / NumPorts)), index % NumInstruments));
     end
     if (!port_failed[SlowPort]) begin
       $error("slow port was not failed");
@@ -823,7 +834,8 @@ module tb_crl_report;
     end
     settings.port_timeout = 65536;
     for (int index = 0; index < 50; index++) begin
-      send_beat(fill_beat(1, 4 * (index % 6), index % NumInstruments));
+      send_beat(fill_beat(
+                1, NumPorts * (index % (DefinedSessions / NumPorts)), index % NumInstruments));
     end
     wait_idle();
   endtask
@@ -862,6 +874,52 @@ module tb_crl_report;
     suppress = 1'b0;
     model_suppress = 1'b0;
     run_random(200);
+    wait_idle();
+  endtask
+
+  // Reset in the middle of traffic. Whatever was in flight is lost; the
+  // tables come back empty and the first cycle after reset accepts nothing.
+  task automatic test_reset();
+    for (int port = 0; port < NumPorts; port++) tready_percent[port] = 40;
+    feed_tready_percent = 60;
+    reject_percent      = 20;
+    rejects_wanted      = 1_000_000;
+    fork
+      run_random(100_000);
+    join_none
+    repeat (1500) @(negedge clk);
+    disable fork;
+    rejects_wanted = rejects_sent;
+    retire_valid = 1'b0;
+    retire = '0;
+    while (reject_valid) @(negedge clk);
+    #3;
+    rst_n = 1'b0;
+    ready = 1'b0;
+    repeat (3) @(negedge clk);
+
+    model_reset();
+    expect_feed.delete();
+    for (int port = 0; port < NumPorts; port++) begin
+      expect_retire[port].delete();
+      expect_reject[port].delete();
+    end
+    expected_feed = 0;
+    feed_events = 0;
+    rst_n = 1'b1;
+    #1;
+    if (retire_ready || reject_ready || tx_valid != '0 || feed_req.tvalid || init_done) begin
+      $error("first cycle after reset: retire_ready %0d reject_ready %0d tvalid %b feed %0d",
+             retire_ready, reject_ready, tx_valid, feed_req.tvalid);
+      errors++;
+    end
+    wait (init_done);
+    @(negedge clk);
+    ready = 1'b1;
+    setup_tables();
+    rejects_wanted = rejects_sent + 200;
+    run_random(1000);
+    wait (rejects_sent == rejects_wanted);
     wait_idle();
   endtask
 
@@ -917,6 +975,7 @@ module tb_crl_report;
         for (int port = 0; port < NumPorts; port++) tready_percent[port] = 70;
         test_durable();
       end
+      "report_reset": test_reset();
       "report_suppress": begin
         feed_tready_percent = 80;
         test_suppress();
