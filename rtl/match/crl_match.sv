@@ -124,9 +124,14 @@ module crl_match #(
 
   localparam logic [3:0] PhStart = 4'd0;
   localparam logic [3:0] PhMatch = 4'd1;
+  localparam logic [3:0] PhScan = 4'd2;
 
   // Context flag: the aggressor remainder is owed a self-trade cancel
   localparam int unsigned FlagStpCancel = 0;
+  // Context flag: the pre-scan is part way through a level's queue
+  localparam int unsigned FlagScanQueue = 1;
+  // Context flag: the pre-scan stopped at an own-group order
+  localparam int unsigned FlagScanStop = 2;
 
   typedef logic [Cfg.NumTicks-1:0] bits_t;
 
@@ -156,6 +161,12 @@ module crl_match #(
     StUnlink2,
     StUnlink3,
     StSettle,
+    StScanFind,
+    StScanLevel,
+    StScanData,
+    StScanOrder0,
+    StScanOrder1,
+    StScanEnd,
     StInstRow,
     StInstBits,
     StInstFind,
@@ -172,7 +183,7 @@ module crl_match #(
     StNext
   } state_e;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     OpDone,
     OpFill,
     OpCross,
@@ -180,7 +191,10 @@ module crl_match #(
     OpWalk,
     OpMassDone,
     OpInstOrder,
-    OpInstNext
+    OpInstNext,
+    OpScanNext,
+    OpScanOrder,
+    OpScanEnd
   } op_e;
 
   typedef enum logic [1:0] {
@@ -210,6 +224,9 @@ module crl_match #(
     logic [TickW-1:0]    tick;
     logic [PriceW-1:0]   price;
     logic [QtyW-1:0]     peak;
+    logic                prescan;
+    logic                fok;
+    logic [QtyW-1:0]     needed;
   } aggressor_t;
 
   // --------------------------------------------------------------------------
@@ -232,6 +249,7 @@ module crl_match #(
   logic                             blocked_q;
   stp_action_e                      stp_action_q;
   logic                             stp_both_q;
+  logic                             scan_first_q;
   logic                             stp_cancel_q;
   logic            [     TickW-1:0] best_tick_q;
   logic                             crossing_q;
@@ -433,6 +451,51 @@ module crl_match #(
   end
 
   // --------------------------------------------------------------------------
+  // Pre-scan sums
+  // --------------------------------------------------------------------------
+
+  // Counting goes order by order when self-trade prevention can apply. In
+  // every mode but cancel-resting a level's hidden quantity counts only once
+  // the whole level has shown no own-group order, and counting stops at the
+  // first own-group order. Sums saturate at the needed quantity.
+  logic            scan_by_order;
+  logic            scan_own;
+  logic            scan_own_stop;
+  logic            scan_level_end;
+  logic [QtyW-1:0] scan_pending;
+  logic [    49:0] scan_level_total;
+  logic [    49:0] scan_order_total;
+  logic [QtyW-1:0] scan_level_sum;
+  logic [QtyW-1:0] scan_order_sum;
+
+  assign scan_by_order = Cfg.EnStp && (agg_q.stp_mode != StpNone) && (agg_q.stp_group != '0);
+  assign scan_own = order_rdata_i.stp_group == agg_q.stp_group;
+  assign scan_own_stop = scan_own && (agg_q.stp_mode != StpCancelResting);
+  assign scan_level_end = ctx_q.count == 32'd1;
+  assign scan_pending = ctx_q.filled + (scan_own ? '0 : order_rdata_i.hidden);
+
+  assign scan_level_total = 50'(ctx_q.scan_sum) + 50'(level_rdata_i.visible) +
+                            50'(level_rdata_i.hidden);
+
+  always_comb begin
+    scan_order_total = 50'(ctx_q.scan_sum);
+    if (agg_q.stp_mode == StpCancelResting) begin
+      if (!scan_own) begin
+        scan_order_total = scan_order_total + 50'(order_rdata_i.visible) +
+                           50'(order_rdata_i.hidden);
+      end
+    end else if (!scan_own) begin
+      scan_order_total = scan_order_total + 50'(order_rdata_i.visible) +
+                         (scan_level_end ? 50'(scan_pending) : 50'd0);
+    end
+  end
+
+  assign scan_level_sum = (scan_level_total >= 50'(agg_q.needed)) ? agg_q.needed :
+                          scan_level_total[QtyW-1:0];
+  assign scan_order_sum = (scan_order_total >= 50'(agg_q.needed)) ? agg_q.needed :
+                          scan_order_total[QtyW-1:0];
+
+  // --------------------------------------------------------------------------
   // Fill arithmetic
   // --------------------------------------------------------------------------
 
@@ -574,6 +637,9 @@ module crl_match #(
     new_agg.side = issue_i.msg.side;
     new_agg.market = issue_i.msg.ord_type == OrdMarket;
     new_agg.immediate = issue_i.msg.tif != TifDay;
+    new_agg.fok = issue_i.msg.tif == TifFok;
+    new_agg.prescan = (issue_i.msg.tif == TifFok) || (issue_i.msg.ord_type == OrdMinQty);
+    new_agg.needed = (issue_i.msg.tif == TifFok) ? issue_i.msg.quantity : issue_i.msg.aux_qty;
     new_agg.post_only = issue_i.msg.post_only;
     new_agg.stp_group = issue_i.msg.stp_group;
     new_agg.stp_mode = Cfg.EnStp ? issue_i.msg.stp_mode : StpNone;
@@ -628,6 +694,9 @@ module crl_match #(
       OpMassDone:  return StMassDone;
       OpInstOrder: return StInstOrder0;
       OpInstNext:  return StInstFind;
+      OpScanNext:  return StScanFind;
+      OpScanOrder: return StScanOrder0;
+      OpScanEnd:   return StScanEnd;
       default:     return StIdle;
     endcase
   endfunction
@@ -768,6 +837,11 @@ module crl_match #(
             state_d = StUnlink0;
           end else if (stp_cancel_q) begin
             state_d = StRemainder;
+          end else if (ctx_q.phase == PhStart && agg_q.prescan && continuous) begin
+            state_d = crossing_now ? StScanFind : StScanEnd;
+          end else if (ctx_q.phase == PhScan) begin
+            state_d = ctx_q.flags[FlagScanStop]  ? StScanEnd :
+                      ctx_q.flags[FlagScanQueue] ? StScanOrder0 : StScanFind;
           end else if (crossing_now) begin
             level_req_o  = 1'b1;
             level_row_o  = opp_row;
@@ -1166,6 +1240,81 @@ module crl_match #(
       end
 
       // ----------------------------------------------------------------------
+      // Pre-scan of reachable quantity for FOK and minimum quantity
+      // ----------------------------------------------------------------------
+
+      StScanFind: begin
+        ffs_valid_o = 1'b1;
+        ffs_bits_o = scan_first_q ? opp_bits_q : opp_bits_q & beyond(agg_q.side, ctx_q.cursor_tick);
+        state_d = StScanLevel;
+      end
+
+      StScanLevel: begin
+        if (ffs_have) begin
+          if (ffs_have_found && crosses(agg_q.side, ffs_have_tick, limit_q)) begin
+            level_req_o  = 1'b1;
+            level_row_o  = opp_row;
+            level_tick_o = ffs_have_tick;
+            state_d      = StScanData;
+          end else begin
+            boundary    = 1'b1;
+            boundary_op = OpScanEnd;
+          end
+        end
+      end
+
+      StScanData: begin
+        if (scan_by_order) begin
+          state_d = StScanOrder0;
+        end else begin
+          result_load            = 1'b1;
+          result_d.kind          = ResStep;
+          result_d.order_id      = agg_q.id;
+          result_d.order_session = agg_q.session;
+          result_d.quantity      = scan_level_sum;
+          boundary               = 1'b1;
+          boundary_op            = (scan_level_sum == agg_q.needed) ? OpCross : OpScanNext;
+        end
+      end
+
+      StScanOrder0: begin
+        order_req_o  = 1'b1;
+        order_addr_o = ctx_q.cursor_slot;
+        next_req_o   = 1'b1;
+        next_addr_o  = ctx_q.cursor_slot;
+        state_d      = StScanOrder1;
+      end
+
+      StScanOrder1: begin
+        result_load            = 1'b1;
+        result_d.kind          = ResStep;
+        result_d.order_id      = agg_q.id;
+        result_d.order_session = agg_q.session;
+        result_d.quantity      = scan_order_sum;
+        boundary               = 1'b1;
+        if (scan_order_sum == agg_q.needed) begin
+          boundary_op = OpCross;
+        end else if (scan_own_stop) begin
+          boundary_op = OpScanEnd;
+        end else if (ctx_q.count != 32'd1) begin
+          boundary_op = OpScanOrder;
+        end else begin
+          boundary_op = OpScanNext;
+        end
+      end
+
+      StScanEnd: begin
+        result_load            = 1'b1;
+        result_d.kind          = ResReject;
+        result_d.reason        = agg_q.fok ? RsnFokUnfilled : RsnMinQtyUnmet;
+        result_d.order_id      = agg_q.id;
+        result_d.order_session = agg_q.session;
+        result_d.flags.last    = 1'b1;
+        result_d.pool_op       = PoolFree;
+        boundary               = 1'b1;
+      end
+
+      // ----------------------------------------------------------------------
       // Instrument mass cancel: bitmap, then each level queue, buys first
       // ----------------------------------------------------------------------
 
@@ -1271,11 +1420,17 @@ module crl_match #(
       if (boundary_op == OpDone) begin
         finish_load = 1'b1;
         state_d     = StIdle;
-      end else if (ops_q == 2'd2 && !is_head) begin
-        finish_load = 1'b1;
-        finish_park = 1'b1;
-        state_d     = StIdle;
-      end else if (result_stall_i) begin
+      end else if (ops_total == 2'd2 && !is_head) begin
+        // A park waits one cycle when this op's context update is still in
+        // flight, so the parked context is complete.
+        if (result_load) begin
+          state_d = StNext;
+        end else begin
+          finish_load = 1'b1;
+          finish_park = 1'b1;
+          state_d     = StIdle;
+        end
+      end else if (result_stall_i || result_load) begin
         state_d = StNext;
       end else begin
         state_d = first_state(boundary_op);
@@ -1338,6 +1493,9 @@ module crl_match #(
       result_q.rob_index <= msg_q.rob_index;
       result_q.result    <= result_d;
       ctx_q.phase        <= PhMatch;
+      if (result_d.kind == ResStep && boundary_op != OpCross) begin
+        ctx_q.phase <= PhScan;
+      end
     end
 
     if (finish_load) begin
@@ -1365,6 +1523,7 @@ module crl_match #(
           end
           walk_instrument_q   <= issue_i.msg.kind == BkMassInstrument;
           stp_cancel_q        <= issue_i.resume && issue_i.ctx.flags[FlagStpCancel];
+          scan_first_q        <= !issue_i.resume;
           walk_side_q         <= SideBuy;
           walk_first_q        <= 1'b1;
           walk_level_loaded_q <= 1'b0;
@@ -1507,6 +1666,37 @@ module crl_match #(
 
       StInstBits: begin
         own_bits_q <= bitmap_read_data_i;
+      end
+
+      StScanLevel: begin
+        scan_first_q <= 1'b0;
+        if (ffs_have) begin
+          ctx_q.cursor_tick <= ffs_have_tick;
+        end
+      end
+
+      StScanData: begin
+        ctx_q.scan_sum    <= scan_level_sum;
+        ctx_q.cursor_slot <= level_rdata_i.head;
+        ctx_q.count       <= 32'(level_rdata_i.count);
+        ctx_q.filled      <= '0;
+        if (scan_by_order) begin
+          ctx_q.flags[FlagScanQueue] <= 1'b1;
+          ctx_q.scan_sum             <= ctx_q.scan_sum;
+        end
+      end
+
+      StScanOrder1: begin
+        ctx_q.scan_sum    <= scan_order_sum;
+        ctx_q.filled      <= scan_pending;
+        ctx_q.cursor_slot <= next_rdata_i;
+        ctx_q.count       <= ctx_q.count - 32'd1;
+        if (scan_level_end) begin
+          ctx_q.flags[FlagScanQueue] <= 1'b0;
+        end
+        if (scan_own_stop) begin
+          ctx_q.flags[FlagScanStop] <= 1'b1;
+        end
       end
 
       StInstLevel: begin

@@ -457,7 +457,81 @@ package crl_book_model_pkg;
       agg.session   = msg.session;
       agg.group     = msg.stp_group;
       agg.post_only = msg.post_only;
+
+      if (st == StateContinuous && (msg.tif == TifFok || msg.ord_type == OrdMinQty)) begin
+        if (!prescan(msg, limit, crossing, results)) begin
+          results.push_back(reject(msg, (msg.tif == TifFok) ? RsnFokUnfilled : RsnMinQtyUnmet, 1'b1
+                            ));
+          return;
+        end
+      end
       match_and_rest(msg, agg, msg.quantity, market, immediate, 1'b0, limit, band_active, results);
+    endfunction
+
+    // Count the quantity reachable up to the limit, one step record per level,
+    // or per order when self-trade prevention applies. Returns enough or not.
+    function bit prescan(crl_book_msg_t msg, int unsigned limit, bit crossing,
+                         ref crl_result_t results[$]);
+      longint unsigned needed;
+      longint unsigned sum;
+      bit              by_order;
+      bit              stop;
+      bit              opp_side;
+
+      needed   = (msg.tif == TifFok) ? msg.quantity : msg.aux_qty;
+      by_order = en_stp && msg.stp_mode != StpNone && msg.stp_group != 0;
+      opp_side = !msg.side;
+      sum      = 0;
+      stop     = 1'b0;
+      if (!crossing) return 1'b0;
+
+      for (int unsigned step = 0; step < num_ticks && !stop && sum < needed; step++) begin
+        int unsigned tick;
+        int unsigned key;
+        tick = (opp_side == SideSell) ? step : num_ticks - 1 - step;
+        if (!crosses(msg.side, tick, limit)) break;
+        key = level_key(msg.instrument, opp_side, tick);
+        if (level_empty(key)) continue;
+        if (!by_order) begin
+          foreach (levels[key][index]) begin
+            sum += orders[levels[key][index]].visible + orders[levels[key][index]].hidden;
+          end
+          if (sum > needed) sum = needed;
+          results.push_back(step_result(msg, sum));
+        end else begin
+          longint unsigned pending;
+          pending = 0;
+          foreach (levels[key][index]) begin
+            order_s o;
+            bit     own;
+            o   = orders[levels[key][index]];
+            own = o.group == msg.stp_group;
+            if (msg.stp_mode == StpCancelResting) begin
+              if (!own) sum += o.visible + o.hidden;
+            end else if (own) begin
+              stop = 1'b1;
+            end else begin
+              sum += o.visible;
+              pending += o.hidden;
+              if (index == levels[key].size() - 1) sum += pending;
+            end
+            if (sum > needed) sum = needed;
+            results.push_back(step_result(msg, sum));
+            if (stop || sum >= needed) break;
+          end
+        end
+      end
+      return sum >= needed;
+    endfunction
+
+    function crl_result_t step_result(crl_book_msg_t msg, longint unsigned sum);
+      crl_result_t result;
+      result               = blank(msg.instrument);
+      result.kind          = ResStep;
+      result.order_id      = msg.order_id;
+      result.order_session = msg.session;
+      result.quantity      = sum;
+      return result;
     endfunction
 
     function void process_named(crl_book_msg_t msg, ref crl_result_t results[$]);

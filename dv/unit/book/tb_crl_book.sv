@@ -744,6 +744,25 @@ module tb_crl_book #(
         release_message(new_order(inst, session, side, 0, quantity, OrdMarket, TifIoc));
       end else if (choice < 60) begin
         release_message(new_order(inst, session, side, tick, quantity, OrdLimit, TifDay, 1'b1));
+      end else if (choice < 63) begin
+        if ($urandom_range(1)) begin
+          release_message(new_order(inst, session, side, tick, quantity, OrdLimit, TifFok));
+        end else begin
+          release_message(new_order(
+                          inst,
+                          session,
+                          side,
+                          tick,
+                          quantity,
+                          OrdMinQty,
+                          $urandom_range(
+                              1
+                          ) ? TifDay : TifIoc,
+                          1'b0,
+                          1 + $urandom_range(
+                              quantity - 1)
+                          ));
+        end
       end else if (choice < 66 && Cfg.EnIceberg) begin
         release_message(new_order(
                         inst,
