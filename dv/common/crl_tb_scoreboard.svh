@@ -107,7 +107,8 @@ class crl_tb_ring;
       if (!ready(1)) return;
       tag = ring_units[position/UnitBytes][7:0];
 
-      // Header records, and the short pad at a page end
+      // Header records, which may fall between the results of one message,
+      // and the short pad at a page end
       if (tag == JrnHeaderTag) begin
         crl_jrn_header_t header;
         if (position % PageBytes == PageBytes - UnitBytes) begin
@@ -120,7 +121,6 @@ class crl_tb_ring;
 
         // Header time is time_i at writing, which no two runs share
         log[log.size()-1][127:64] = '0;
-        if (in_message) tb_error("journal: header record inside a message");
         if (have_gseq && header.gseq != next_gseq)
           tb_error($sformatf("journal: header gseq %0d, expected %0d", header.gseq, next_gseq));
         next_gseq = header.gseq;

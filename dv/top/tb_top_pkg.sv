@@ -321,6 +321,10 @@ package tb_top_pkg;
       int waited;
       quiet  = 0;
       waited = 0;
+
+      // After a mismatch the engine and the model disagree on what is still
+      // due, so a shorter wait keeps a failing run brief
+      if (error_count != 0 && timeout > 20_000) timeout = 20_000;
       while (quiet < 100) begin
         @(tick);
         waited++;
@@ -441,9 +445,24 @@ package tb_top_pkg;
         bit         side;
         longint     order_id;
         crl_frame_t frame;
+        int         waited;
         session    = traffic_sessions[rng.below(traffic_sessions.size())];
         instrument = (instruments == 1) ? 0 : int'(rng.below(instruments));
-        while (port_queue[links[session].port].size() > 6 && !traffic_stop) @(tick);
+        waited = 0;
+        while (port_queue[links[session].port].size() > 6 && !traffic_stop) begin
+          @(tick);
+          waited++;
+          if (waited == 50_000) begin
+            tb_error($sformatf(
+                     "port %0d took no frame for 50000 cycles after %0d messages (%0d journaled, %0d accepted frames unjournaled)",
+                     links[session].port,
+                     n,
+                     scoreboard.messages,
+                     scoreboard.sequenced.size()
+                     ));
+            traffic_stop = 1'b1;
+          end
+        end
         if (traffic_stop) break;
         side     = rng.chance(50);
         tick     = int'(mid_tick) + (side == SideBuy ? rng.range(-6, 2) : rng.range(-2, 6));
@@ -510,6 +529,13 @@ package tb_top_pkg;
           frame = limit(instrument, side, tick, quantity);
         end
         submit(session, frame);
+        if (n % 500 == 499)
+          $display(
+              "traffic: %0d messages sent, %0d journaled at cycle %0d",
+              n + 1,
+              scoreboard.messages,
+              cycle
+          );
         if (gap_max != 0) wait_cycles(int'(rng.below(gap_max + 1)));
       end
     endtask
