@@ -17,7 +17,7 @@ module crl_journal_replay #(
     input crl_pkg::crl_settings_t settings_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Read channels only; the write channels are left at zero
+    // Read channels only
     output axi_req_t axi_req_o,
     /* verilator lint_off UNUSEDSIGNAL */  // the write channels belong to the writer
     input  axi_rsp_t axi_rsp_i,
@@ -140,15 +140,15 @@ module crl_journal_replay #(
   logic [BurstCountW-1:0] fetch_beats;
   ptr_t                   page_left;
 
-  // Bursts stop at the page end and at the replay end. Their length takes
-  // two register stages after the fetch pointer moves, so a burst goes out
-  // at most every third cycle.
+  // Bursts stop at the page end and at the replay end. The length takes two
+  // register stages after the fetch pointer moves, which limits reads to one
+  // burst every third cycle.
   assign fetch_done = (fetch_ptr_q == settings_i.replay_end);
   assign page_left = (fetch_left_q < page_left_q) ? fetch_left_q : page_left_q;
   assign fetch_beats = BurstCountW'((page_left < ptr_t'(MaxBurst)) ? page_left : ptr_t'(MaxBurst));
 
-  // Reads are issued only with room in the read queue for every beat, so
-  // r_ready can stay high.
+  // Reads are issued only with room in the read queue for every beat,
+  // because r_ready is held high.
   assign ar_load = active_q && !halted_q && !fetch_done && fetch_fresh_q &&
                    (32'(outstanding_q) + 32'(read_count) + 32'(fetch_beats_q) <= ReadDepth) &&
                    (!ar_valid_q || axi_rsp_i.ar_ready);
@@ -267,7 +267,7 @@ module crl_journal_replay #(
   assign unit_pop           = active_q && !halted_q && unit_valid && unit_take;
   assign msg_load           = unit_pop && !unit_is_header && input_high_q;
   // Results ahead of the first input record belong to a message that began
-  // before the replay range, so they are skipped.
+  // before the replay range and are skipped.
   assign compare_push       = unit_pop && unit_is_result && synced_q;
 
   assign expected_in.record = unit_data;

@@ -225,8 +225,8 @@ module crl_journal_rob #(
 
   assign retire_valid_o = out_valid_q;
 
-  // The journal copy is pushed when the beat enters the retire register, so
-  // the FIFO push never has to be taken back.
+  // Push the journal copy when the beat enters the retire register, because
+  // a FIFO push cannot be taken back once made.
   assign item_valid_o   = load;
   assign item_o         = beat;
 
@@ -234,8 +234,8 @@ module crl_journal_rob #(
   // Retired head
   // --------------------------------------------------------------------------
 
-  // The head moves when the last beat leaves on the retire stream, so every
-  // unit that reads the head sees the message's updates already under way.
+  // Advance the head only when the last beat is taken on the retire stream,
+  // because the front and the dispatcher read the head as the retire point.
   logic retire_done;
   logic retire_msg_q;
 

@@ -64,8 +64,8 @@ module crl_journal_writer #(
   localparam int unsigned RecordCountW = 56;
   localparam int unsigned UnitW = AxiDataW;
 
-  // The room checks run on pointers that are two cycles old, and one more
-  // unit can go out in the cycle that uses them, so four units are kept back.
+  // Room is checked on pointers that are two cycles old, and one more unit
+  // can go out in the cycle that uses the result. Four units are kept back.
   localparam int unsigned MarginBytes = 4 * UnitBytes;
   localparam int unsigned BufferLimit = BufferDepth * UnitBytes - MarginBytes;
 
@@ -352,8 +352,8 @@ module crl_journal_writer #(
   // Burst descriptors
   // --------------------------------------------------------------------------
 
-  // Pointers carry one wrap bit. Order of the four: head (oldest not yet
-  // committed), response, issue, tail.
+  // Each pointer carries one wrap bit. In ring order they are head (oldest
+  // not yet committed), response, issue and tail.
   desc_t     [DescDepth-1:0] desc_q;
   logic      [DescDepth-1:0] desc_ok_q;
   desc_ptr_t                 tail_q;
@@ -500,8 +500,9 @@ module crl_journal_writer #(
   assign commit    = (head_q != resp_q) && desc_ok_q[head_q[DescIndexW-1:0]];
 
   // Writes share one ID, so responses come back in issue order. After an
-  // error the writer lets every outstanding write answer, then sends again
-  // from the failed burst on; later OKAY responses of that round are ignored.
+  // error the writer lets every outstanding write answer and then sends
+  // again from the failed burst on. Later OKAY responses of that round are
+  // ignored.
   assign round_end = error_seen_q && !stopped_q && (resp_q == issue_q) && !aw_valid_q;
   assign retry     = round_end && (retry_count_q < settings_i.retry_limit);
   assign resume    = stopped_q && settings_i.retry_resume;

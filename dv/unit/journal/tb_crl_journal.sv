@@ -29,8 +29,8 @@ module tb_crl_journal #(
   localparam int unsigned ReadsPerCycle = 4;
   localparam int unsigned ResetRounds = 2;
 
-  // Writer margins as specified: it may stop with up to 64 bytes free and
-  // must never fill the last 16 bytes.
+  // The writer may stop with up to 64 bytes free and must never fill the
+  // last 16 bytes.
   localparam int unsigned FullMargin = 96;
   localparam int unsigned MinFree = 16;
 
@@ -89,6 +89,8 @@ module tb_crl_journal #(
   int unsigned        release_limit = 0;
   int unsigned        diverge_gseq = 0;
   bit                 replay_wrap = 1'b0;
+  int unsigned        halt_bound = 0;
+  logic               read_error = 1'b0;
   logic        [63:0] replay_first = 64'd1;
 
   initial begin
@@ -139,6 +141,10 @@ module tb_crl_journal #(
       "journal_replay": begin
         ring_size = 32'h0004_0000;
       end
+      "journal_replay_read_error": begin
+        ring_size      = 32'h0004_0000;
+        replay_outputs = 1'b1;
+      end
       "journal_replay_wrap": begin
         ring_size   = 32'h0000_4000;
         replay_wrap = 1'b1;
@@ -165,7 +171,7 @@ module tb_crl_journal #(
     endcase
     release_limit = messages;
     if (test_name == "journal_replay" || test_name == "journal_replay_divergence" ||
-        test_name == "journal_replay_wrap") begin
+        test_name == "journal_replay_wrap" || test_name == "journal_replay_read_error") begin
       release_limit = messages / 2;
       diverge_gseq  = (test_name == "journal_replay_divergence") ? release_limit / 2 : 0;
     end
@@ -271,6 +277,7 @@ module tb_crl_journal #(
       .b_stall_i        (b_stall),
       .error_rate_i     (error_rate),
       .error_force_i    (error_force),
+      .read_error_i     (read_error),
       .bursts_o         (host_bursts),
       .beats_o          (host_beats),
       .errors_o         (host_errors),
@@ -482,7 +489,7 @@ module tb_crl_journal #(
       end
 
       // One op per slot. A message that is not the head runs two ops at
-      // most; the head stops while the pass-through asks for a stall.
+      // most, and the head stops while the pass-through asks for a stall.
       if (result_stall) begin
         stall_seen = 1'b1;
       end
@@ -646,7 +653,7 @@ module tb_crl_journal #(
     read_pos = next;
   endfunction
 
-  // Reads one record at read_pos when it is committed; returns 0 otherwise.
+  // Reads one committed record at read_pos, or returns 0 when none is ready.
   function automatic bit read_record();
     logic    [ 31:0] available;
     logic    [  7:0] page_unit;
@@ -813,9 +820,10 @@ module tb_crl_journal #(
     ready = 1'b1;
 
     unique case (test_name)
-      "journal_replay", "journal_replay_divergence", "journal_replay_wrap": begin
-        // Live traffic fills half the ring's worth of messages; after a reset
-        // the ring is replayed, and live traffic then carries on behind it.
+      "journal_replay", "journal_replay_divergence", "journal_replay_wrap",
+          "journal_replay_read_error": begin
+        // Live traffic runs half the messages. After a reset the ring is
+        // replayed, and live traffic then carries on behind it.
         logic [31:0] saved_end;
         wait (released == release_limit && retired == released && ring_queue.size() == 0);
         repeat (50) @(negedge clk);
@@ -841,23 +849,33 @@ module tb_crl_journal #(
         @(negedge clk);
         replay_start = 1'b0;
 
-        if (diverge_gseq != 0) begin
+        if (test_name == "journal_replay_read_error") begin
+          // A read error halts replay like a divergence, a few messages on.
+          wait (replayed >= release_limit / 4);
+          halt_bound = replayed + 16;
+          read_error = 1'b1;
+          wait (replay_divergence);
+          read_error = 1'b0;
+        end else begin
+          halt_bound = diverge_gseq;
+        end
+
+        if (halt_bound != 0) begin
           int unsigned injected;
           wait (replay_divergence);
           repeat (100) @(negedge clk);
           injected = replayed;
           repeat (1000) @(negedge clk);
-          if (replayed != injected || replayed > diverge_gseq + Entries + 2) begin
-            fail($sformatf(
-                 "replay went on to gseq %0d after diverging at %0d", replayed, diverge_gseq));
+          if (replayed != injected || replayed > halt_bound + Entries + 2) begin
+            fail($sformatf("replay went on to gseq %0d, bound %0d", replayed, halt_bound));
           end
           if (mismatch_events != 1) begin
             fail($sformatf("%0d replay_mismatch events", mismatch_events));
           end
           wait (retire_queue.size() == 0 && in_flight == 0);
           repeat (10) @(negedge clk);
-          $display("tb_crl_journal: %s seed %0d: diverged at gseq %0d, %0d replayed", test_name,
-                   seed, diverge_gseq, replayed);
+          $display("tb_crl_journal: %s seed %0d: halted by gseq %0d, %0d replayed", test_name,
+                   seed, halt_bound, replayed);
           if (errors == 0) begin
             $display("TEST PASSED");
           end
@@ -883,8 +901,8 @@ module tb_crl_journal #(
         release_limit = messages;
       end
       "journal_reset": begin
-        // Resets land in mid-traffic; the unit is ready again in the first
-        // cycle after each one, so the first entry write follows at once.
+        // Resets land in mid-traffic. The unit is ready again in the first
+        // cycle after each one, and the first entry write follows at once.
         for (int round = 1; round <= ResetRounds; round++) begin
           wait (released >= round * messages / (ResetRounds + 1));
           repeat ($urandom_range(40)) @(negedge clk);

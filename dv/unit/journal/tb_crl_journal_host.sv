@@ -1,6 +1,6 @@
 // ============================================================================
 // tb_crl_journal_host.sv
-// Host memory model, AXI4 write slave with stalls
+// Host memory model, AXI4 slave with stalls
 // ============================================================================
 
 module tb_crl_journal_host (
@@ -19,6 +19,7 @@ module tb_crl_journal_host (
     // Per-mille chance that a burst answers SLVERR, or every burst when forced
     input int unsigned error_rate_i,
     input logic        error_force_i,
+    input logic        read_error_i,
 
     output int unsigned bursts_o,
     output int unsigned beats_o,
@@ -185,7 +186,7 @@ module tb_crl_journal_host (
         axi_rsp_o.r_valid <= 1'b1;
         axi_rsp_o.r_data  <= unit_read(addr);
         axi_rsp_o.r_last  <= (read_beat + 1 == ar_queue[0].beats);
-        axi_rsp_o.r_resp  <= AxiRespOkay;
+        axi_rsp_o.r_resp  <= read_error_i ? AxiRespSlvErr : AxiRespOkay;
         axi_rsp_o.r_id    <= '0;
       end else begin
         axi_rsp_o.r_valid <= 1'b0;
