@@ -492,9 +492,16 @@ module tb_crl_sequencer #(
     repeat (cycles) begin
       @(negedge clk);
       for (int unsigned input_index = 0; input_index < NumInputs; input_index++) begin
-        if ($urandom_range(999) < percent && send_queue[input_index].size() < 4) begin
+        // port 1 sends rarely, so its stamps can fall behind the idle bound
+        int unsigned chance;
+        chance = (input_index == 1) ? percent / 40 : percent;
+        if ($urandom_range(999) < chance && send_queue[input_index].size() < 4) begin
           logic [63:0] stamp;
           stamp = now_ns + 64'($urandom_range(ahead)) - 64'($urandom_range(behind));
+          // half of port 1 stamps are behind time_i - skew and must come out late
+          if (input_index == 1 && $urandom_range(1) == 0) begin
+            stamp = idle_at(now_ns) - 64'($urandom_range(300));
+          end
           send(input_index, stamp, (input_index != ControlPort) && ($urandom_range(7) == 0));
         end
       end
