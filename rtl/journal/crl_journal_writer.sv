@@ -74,6 +74,7 @@ module crl_journal_writer #(
 
   typedef logic [PtrW-1:0] ptr_t;
   typedef logic [DescPtrW-1:0] desc_ptr_t;
+  typedef logic [DescIndexW-1:0] desc_index_t;
   typedef logic [PageUnitW-1:0] page_unit_t;
 
   localparam page_unit_t HeaderLowUnit = page_unit_t'(0);
@@ -353,12 +354,11 @@ module crl_journal_writer #(
   // --------------------------------------------------------------------------
 
   // Each pointer carries one wrap bit. In ring order they are head (oldest
-  // not yet committed), response, issue and tail.
+  // not yet committed), issue and tail.
   desc_t     [DescDepth-1:0] desc_q;
   logic      [DescDepth-1:0] desc_ok_q;
   desc_ptr_t                 tail_q;
   desc_ptr_t                 issue_q;
-  desc_ptr_t                 resp_q;
   desc_ptr_t                 head_q;
   desc_ptr_t                 fail_q;
   desc_ptr_t                 w_ptr_q;
@@ -381,13 +381,21 @@ module crl_journal_writer #(
   logic  [63:0] aw_addr_q;
   logic  [ 7:0] aw_len_q;
   logic         aw_load;
+  logic         issue_ok;
+  logic         issue_go;
+  logic         issue_skip;
   /* verilator lint_off UNUSEDSIGNAL */  // the address channel reads the address fields only
   desc_t        issue_desc;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign issue_desc = desc_q[issue_q[DescIndexW-1:0]];
-  assign aw_load    = ready_i && (issue_q != tail_q) && !error_seen_q && !stopped_q &&
-                      (!aw_valid_q || axi_rsp_i.aw_ready);
+  assign issue_ok   = desc_ok_q[issue_q[DescIndexW-1:0]];
+  assign issue_go   = ready_i && (issue_q != tail_q) && !error_seen_q && !stopped_q;
+
+  // A retry sends only the bursts that have no OKAY yet and steps over the
+  // rest, because the host may already have read what an OKAY covered.
+  assign issue_skip = issue_go && issue_ok;
+  assign aw_load    = issue_go && !issue_ok && (!aw_valid_q || axi_rsp_i.aw_ready);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -415,6 +423,7 @@ module crl_journal_writer #(
   logic                      read_last_q;
   logic    [ BurstBeatW-1:0] w_beat_q;
   logic                      read_last;
+  logic                      w_skip;
   logic                      w_push_ready;
   logic                      w_valid;
   logic                      w_ready;
@@ -426,7 +435,8 @@ module crl_journal_writer #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign w_desc = desc_q[w_ptr_q[DescIndexW-1:0]];
-  assign buffer_read      = (w_ptr_q != issue_q) &&
+  assign w_skip = (w_ptr_q != issue_q) && desc_ok_q[w_ptr_q[DescIndexW-1:0]];
+  assign buffer_read      = (w_ptr_q != issue_q) && !desc_ok_q[w_ptr_q[DescIndexW-1:0]] &&
                             ((w_count + WFifoCountW'(read_pending_q)) < WFifoCountW'(WFifoDepth));
   assign buffer_read_addr = w_desc.start[UnitShift+:BufferAddrW] + BufferAddrW'(w_beat_q);
   assign read_last = (BurstCountW'(w_beat_q) == w_desc.beats - 1'b1);
@@ -448,6 +458,8 @@ module crl_journal_writer #(
       if (rewind) begin
         w_ptr_q  <= fail_q;
         w_beat_q <= '0;
+      end else if (w_skip) begin
+        w_ptr_q <= w_ptr_q + 1'b1;
       end else if (buffer_read) begin
         if (read_last) begin
           w_ptr_q  <= w_ptr_q + 1'b1;
@@ -481,29 +493,49 @@ module crl_journal_writer #(
   // Responses, commit and retry
   // --------------------------------------------------------------------------
 
-  logic         b_fire;
-  logic         b_error;
-  logic         commit;
-  logic         round_end;
-  logic         resume;
-  logic         retry;
-  logic  [ 7:0] retry_count_q;
-  ptr_t         commit_ptr_q;
-  logic  [31:0] commit_units_q;
+  logic                       b_fire;
+  logic                       b_error;
+  logic                       commit;
+  logic                       round_end;
+  logic                       resume;
+  logic                       retry;
+  logic        [         7:0] retry_count_q;
+  ptr_t                       commit_ptr_q;
+  logic        [        31:0] commit_units_q;
   /* verilator lint_off UNUSEDSIGNAL */  // commit reads the pointers and record count only
-  desc_t        head_desc;
+  desc_t                      head_desc;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                       issued_ready;
+  logic                       issued_valid;
+  desc_index_t                resp_index;
+  logic        [DescPtrW-1:0] issued_count;
 
   assign b_fire    = axi_rsp_i.b_valid;
   assign b_error   = axi_rsp_i.b_resp[1];
   assign head_desc = desc_q[head_q[DescIndexW-1:0]];
-  assign commit    = (head_q != resp_q) && desc_ok_q[head_q[DescIndexW-1:0]];
+  assign commit    = (head_q != tail_q) && desc_ok_q[head_q[DescIndexW-1:0]];
+
+  // Issued bursts in order, to match each response to its burst
+  crl_fifo #(
+      .T    (desc_index_t),
+      .Depth(DescDepth)
+  ) u_issued (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (aw_load),
+      .in_ready_o (issued_ready),
+      .in_data_i  (issue_q[DescIndexW-1:0]),
+      .out_valid_o(issued_valid),
+      .out_ready_i(b_fire),
+      .out_data_o (resp_index),
+      .count_o    (issued_count)
+  );
 
   // Writes share one ID, so responses come back in issue order. After an
-  // error the writer lets every outstanding write answer and then sends
-  // again from the failed burst on. Later OKAY responses of that round are
-  // ignored.
-  assign round_end = error_seen_q && !stopped_q && (resp_q == issue_q) && !aw_valid_q;
+  // error the writer lets every outstanding write answer and then starts
+  // again from the first failed burst.
+  assign round_end = error_seen_q && !stopped_q && (issued_count == '0) && !aw_valid_q;
   assign retry     = round_end && (retry_count_q < settings_i.retry_limit);
   assign resume    = stopped_q && settings_i.retry_resume;
   assign rewind    = retry || resume;
@@ -512,7 +544,6 @@ module crl_journal_writer #(
     if (!rst_ni) begin
       tail_q         <= '0;
       issue_q        <= '0;
-      resp_q         <= '0;
       head_q         <= '0;
       fail_q         <= '0;
       desc_ok_q      <= '0;
@@ -530,21 +561,16 @@ module crl_journal_writer #(
 
       if (rewind) begin
         issue_q <= fail_q;
-      end else if (aw_load) begin
+      end else if (aw_load || issue_skip) begin
         issue_q <= issue_q + 1'b1;
       end
 
-      if (rewind) begin
-        resp_q <= fail_q;
-      end else if (b_fire) begin
-        resp_q <= resp_q + 1'b1;
-        if (!b_error && !error_seen_q) begin
-          desc_ok_q[resp_q[DescIndexW-1:0]] <= 1'b1;
-        end
-        if (b_error && !error_seen_q) begin
-          error_seen_q <= 1'b1;
-          fail_q       <= resp_q;
-        end
+      if (b_fire && !b_error) begin
+        desc_ok_q[resp_index] <= 1'b1;
+      end
+      if (b_fire && b_error && !error_seen_q) begin
+        error_seen_q <= 1'b1;
+        fail_q       <= {issue_q[DescIndexW] ^ (resp_index >= issue_q[DescIndexW-1:0]), resp_index};
       end
 
       if (rewind) begin
@@ -637,13 +663,16 @@ module crl_journal_writer #(
   a_w_push_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_pending_q |-> w_push_ready);
 
+  a_issued_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_load |-> issued_ready);
+
   a_response_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_rsp_i.b_valid |-> resp_q != issue_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_rsp_i.b_valid |-> issued_valid);
 
   a_desc_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (resp_q - head_q) <= (issue_q - head_q) && (issue_q - head_q) <= (tail_q - head_q) &&
-    (w_ptr_q - head_q) <= (issue_q - head_q));
+    (issue_q - head_q) <= (tail_q - head_q) && (w_ptr_q - head_q) <= (issue_q - head_q) &&
+    (!error_seen_q || (fail_q - head_q) < (issue_q - head_q)));
 
   a_nothing_before_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -272,6 +272,7 @@ module tb_crl_journal #(
       .axi_rsp_o        (axi_rsp),
       .ring_base_i      (ring_base),
       .ring_size_i      (ring_size),
+      .host_read_ptr_i  (host_read_ptr),
       .aw_stall_i       (aw_stall),
       .w_stall_i        (w_stall),
       .b_stall_i        (b_stall),

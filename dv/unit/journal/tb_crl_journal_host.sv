@@ -10,6 +10,7 @@ module tb_crl_journal_host (
     output crl_pkg::crl_axi_rsp_t        axi_rsp_o,
     input  logic                  [63:0] ring_base_i,
     input  logic                  [31:0] ring_size_i,
+    input  logic                  [31:0] host_read_ptr_i,
 
     // Percent chance of a stall per cycle on each channel
     input int unsigned aw_stall_i,
@@ -45,13 +46,15 @@ module tb_crl_journal_host (
   } response_t;
 
   // Unit-addressed memory, read by the testbench through unit_read()
-  logic        [AxiDataW-1:0] memory    [logic [59:0]];
+  logic        [AxiDataW-1:0] memory       [logic [59:0]];
 
-  burst_t                     aw_queue  [$];
-  burst_t                     ar_queue  [$];
+  burst_t                     aw_queue     [$];
+  burst_t                     ar_queue     [$];
+  bit                         okayed       [logic [59:0]];
+  logic        [        31:0] released_ptr;
   int unsigned                read_beat;
-  response_t                  b_queue   [$];
-  logic        [AxiDataW-1:0] burst_data[$];
+  response_t                  b_queue      [$];
+  logic        [AxiDataW-1:0] burst_data   [$];
   int unsigned                cycle;
 
   function automatic logic [AxiDataW-1:0] unit_read(logic [63:0] addr);
@@ -87,6 +90,8 @@ module tb_crl_journal_host (
     if (!rst_ni) begin
       aw_queue.delete();
       ar_queue.delete();
+      okayed.delete();
+      released_ptr = host_read_ptr_i;
       read_beat = 0;
       b_queue.delete();
       burst_data.delete();
@@ -128,10 +133,16 @@ module tb_crl_journal_host (
             burst = aw_queue.pop_front();
             fail  = error_force_i || ($urandom_range(999) < error_rate_i);
             // A failed burst leaves garbage behind, so only the retry can
-            // make the ring right.
+            // make the ring right. A unit that got OKAY belongs to the host
+            // until its read pointer passes it and must not be written again.
             for (int beat = 0; beat < burst.beats; beat++) begin
               logic [63:0] addr;
               addr = burst.addr + 64'(beat << UnitShift);
+              check(!okayed.exists(addr[63:UnitShift]), $sformatf(
+                    "unit at %0h written again after its OKAY", addr));
+              if (!fail) begin
+                okayed[addr[63:UnitShift]] = 1'b1;
+              end
               memory[addr[63:UnitShift]] = fail ? {$urandom, $urandom, $urandom, $urandom}
                                                 : burst_data[beat];
             end
@@ -190,6 +201,13 @@ module tb_crl_journal_host (
         axi_rsp_o.r_id    <= '0;
       end else begin
         axi_rsp_o.r_valid <= 1'b0;
+      end
+
+      while (released_ptr != host_read_ptr_i) begin
+        logic [63:0] addr;
+        addr = ring_base_i + 64'(released_ptr);
+        okayed.delete(addr[63:UnitShift]);
+        released_ptr = (released_ptr + (1 << UnitShift)) & (ring_size_i - 1);
       end
 
       // Ready drive
