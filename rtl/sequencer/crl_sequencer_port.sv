@@ -41,19 +41,27 @@ module crl_sequencer_port #(
     crl_frame_t       frame;
   } queue_entry_t;
 
-  // Rank of a port at a timestamp: fold the low bits into [0, NumInputs)
-  // with a fixed chain of compare-subtract steps, then rotate.
-  function automatic logic [PortW-1:0] rank_of(logic [PortW-1:0] stamp_bits);
-    logic [PortW-1:0] base;
-    logic [PortW-1:0] rank;
-    base = stamp_bits;
-    for (int unsigned step = 0; step < (1 << PortW) / NumInputs; step++) begin
-      if (base >= PortW'(NumInputs)) base = base - PortW'(NumInputs);
+  // Rank of the port at a timestamp: the low bits are folded into
+  // [0, NumInputs) by a fixed chain of compare-subtract steps, then the port
+  // order is rotated by the result. The chain is evaluated at elaboration into
+  // a 64-entry table, so only a table lookup is built.
+  typedef logic [(1 << PortW)-1:0][PortW-1:0] rank_table_t;
+
+  function automatic rank_table_t build_rank_table();
+    rank_table_t table_value;
+    for (int unsigned bits = 0; bits < (1 << PortW); bits++) begin
+      logic [PortW-1:0] base;
+      base = PortW'(bits);
+      for (int unsigned step = 0; step < (1 << PortW) / NumInputs; step++) begin
+        if (base >= PortW'(NumInputs)) base = base - PortW'(NumInputs);
+      end
+      table_value[bits] = (PortW'(Port) >= base) ? PortW'(Port) - base :
+                                                   PortW'(Port) + PortW'(NumInputs) - base;
     end
-    if (PortW'(Port) >= base) rank = PortW'(Port) - base;
-    else rank = PortW'(Port) + PortW'(NumInputs) - base;
-    return rank;
+    return table_value;
   endfunction
+
+  localparam rank_table_t RankTable = build_rank_table();
 
   // --------------------------------------------------------------------------
   // Input stage
@@ -174,7 +182,7 @@ module crl_sequencer_port #(
     queue_in.frame           = entry_q.frame;
     queue_in.frame.timestamp = effective;
     queue_in.late            = late;
-    queue_in.rank            = rank_of(effective[PortW-1:0]);
+    queue_in.rank            = RankTable[effective[PortW-1:0]];
   end
 
   crl_fifo #(
