@@ -890,12 +890,14 @@ module tb_crl_report;
     repeat (1500) @(negedge clk);
     disable fork;
     rejects_wanted = rejects_sent;
-    retire_valid = 1'b0;
-    retire = '0;
-    while (reject_valid) @(negedge clk);
+
+    // A beat cut off by the reset is dropped only once reset is asserted, so
+    // the handshake rules hold. A reject in flight stays valid across it.
     #3;
     rst_n = 1'b0;
     ready = 1'b0;
+    retire_valid = 1'b0;
+    retire = '0;
     repeat (3) @(negedge clk);
 
     model_reset();
