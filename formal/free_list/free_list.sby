@@ -18,7 +18,10 @@ cover: smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL --top crl_formal_free_list crl_pkg.sv crl_ram_1r1w.sv crl_fifo.sv crl_order_pool_free.sv crl_formal_free_list.sv
-prep -top crl_formal_free_list
+prep -flatten -top crl_formal_free_list
+memory_map
+opt -fast
+opt_clean
 
 [files]
 ../../rtl/crl_pkg.sv

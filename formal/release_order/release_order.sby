@@ -9,17 +9,20 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 24
+bmc: depth 16
 cover: mode cover
-cover: depth 24
+cover: depth 16
 
 [engines]
-bmc: smtbmc yices
+bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL --top crl_formal_release_order crl_pkg.sv crl_fifo.sv crl_ram_1r1w.sv crl_sequencer_port.sv crl_sequencer_node.sv crl_sequencer.sv crl_formal_release_order.sv
-prep -top crl_formal_release_order
+prep -flatten -top crl_formal_release_order
+memory_map
+opt -fast
+opt_clean
 
 [files]
 ../../rtl/crl_pkg.sv

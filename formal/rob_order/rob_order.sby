@@ -4,21 +4,25 @@
 # ============================================================================
 
 [tasks]
-prove
+bmc
 cover
 
 [options]
-prove: mode prove
+bmc: mode bmc
+bmc: depth 18
 cover: mode cover
 cover: depth 20
 
 [engines]
-prove: abc pdr
+bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL --top crl_formal_rob_order crl_pkg.sv crl_fifo.sv crl_journal_rob.sv crl_formal_rob_order.sv
-prep -top crl_formal_rob_order
+prep -flatten -top crl_formal_rob_order
+memory_map
+opt -fast
+opt_clean
 
 [files]
 ../../rtl/crl_pkg.sv

@@ -18,7 +18,10 @@ cover: smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL --top crl_formal_scoreboard crl_pkg.sv crl_ram_1r1w.sv crl_dispatch.sv crl_formal_scoreboard.sv
-prep -top crl_formal_scoreboard
+prep -flatten -top crl_formal_scoreboard
+memory_map
+opt -fast
+opt_clean
 
 [files]
 ../../rtl/crl_pkg.sv
