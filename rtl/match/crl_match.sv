@@ -664,16 +664,17 @@ module crl_match #(
   // Sequencing, RAM requests and results
   // --------------------------------------------------------------------------
 
-  logic        result_load;
-  crl_result_t result_d;
-  logic        boundary;
-  op_e         boundary_op;
-  logic        finish_load;
-  logic        finish_park;
-  logic        issue_take;
-  logic        level_read_next;
-  logic        remainder_rests;
-  crl_reason_e remainder_reason;
+  logic        [1:0] ops_total;
+  logic              result_load;
+  crl_result_t       result_d;
+  logic              boundary;
+  op_e               boundary_op;
+  logic              finish_load;
+  logic              finish_park;
+  logic              issue_take;
+  logic              level_read_next;
+  logic              remainder_rests;
+  crl_reason_e       remainder_reason;
 
   assign issue_ready_o = (state_q == StIdle) && !result_stall_i;
   assign issue_take = issue_valid_i && issue_ready_o;
@@ -1442,7 +1443,6 @@ module crl_match #(
   // Control registers
   // --------------------------------------------------------------------------
 
-  logic [1:0] ops_total;
 
   assign ops_total = (ops_q == 2'd2) ? 2'd2 : ops_q + 2'(result_load);
 

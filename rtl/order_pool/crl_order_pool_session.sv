@@ -77,7 +77,11 @@ module crl_order_pool_session #(
   logic  contra_task_valid;
 
   logic  unused_inputs;
-  assign unused_inputs       = ^{retire_i, head_index_i, next_index_i};
+  assign unused_inputs = ^{retire_i, head_index_i, next_index_i};
+
+  task_t first_task;
+
+  assign first_task          = order_task_valid ? order_task : contra_task;
 
   assign order_task_valid    = retire_i.result.pool_op != PoolNone;
   assign contra_task_valid   = retire_i.result.free_contra;
@@ -118,7 +122,7 @@ module crl_order_pool_session #(
       unique case (state_q)
         StIdle: begin
           if (accept) begin
-            state_q         <= StRead;
+            state_q         <= StLatch;
             pending_valid_q <= order_task_valid && contra_task_valid;
           end
         end
@@ -135,7 +139,7 @@ module crl_order_pool_session #(
 
   always_ff @(posedge clk_i) begin
     if (accept && !stall) begin
-      current_q <= order_task_valid ? order_task : contra_task;
+      current_q <= first_task;
       pending_q <= contra_task;
     end else if (state_q == StWriteSelf && pending_valid_q && !stall) begin
       current_q <= pending_q;
@@ -211,6 +215,16 @@ module crl_order_pool_session #(
       next_addr = slot_t'(next_index_i);
     end else begin
       unique case (state_q)
+        // The first task of a beat reads in the cycle the beat is taken
+        StIdle: begin
+          head_req  = accept;
+          head_addr = first_task.session;
+          next_req  = accept;
+          next_addr = slot_t'(first_task.id[IdSlotBits-1:0]);
+          prev_req  = accept;
+          prev_addr = slot_t'(first_task.id[IdSlotBits-1:0]);
+        end
+
         StRead: begin
           head_req = 1'b1;
           next_req = 1'b1;

@@ -316,6 +316,7 @@ module tb_crl_book #(
 
   entry_t                     window           [$];
   crl_book_model              model;
+  crl_result_t                last_expected    [$];
   logic            [RobW-1:0] next_rob = '0;
   longint unsigned            next_gseq = 1;
   int unsigned                released = 0;
@@ -580,6 +581,7 @@ module tb_crl_book #(
         entry.front_done     = 1'b1;
         entry.got.push_back(reject);
         entry.expected.push_back(reject);
+        last_expected = entry.expected;
         entry.msg = msg;
         window.push_back(entry);
         released++;
@@ -589,6 +591,7 @@ module tb_crl_book #(
 
     entry.msg = msg;
     model.process(msg, entry.expected);
+    last_expected = entry.expected;
     if ($test$plusargs("trace")) begin
       $display("[%0d] gseq %0d kind %0d inst %0d sess %0d id %0h tick %0d qty %0d", cycle, msg.gseq,
                msg.kind, msg.instrument, msg.session, msg.order_id, msg.tick, msg.quantity);
@@ -598,12 +601,8 @@ module tb_crl_book #(
     released++;
   endtask
 
-  // The model's first expected result of the message released last
-  crl_result_t last_expected[$];
 
   task automatic expect_first(crl_res_kind_e kind, crl_reason_e reason, string what);
-    if (window.size() == 0) return;
-    last_expected = window[window.size()-1].expected;
     if (last_expected.size() == 0 || last_expected[0].kind != kind ||
         last_expected[0].reason != reason) begin
       $error("%s: model expects kind %0d reason %0h first", what,
@@ -1018,6 +1017,68 @@ module tb_crl_book #(
     wait_idle();
   endtask
 
+
+  // FOK that exactly equals the reachable quantity, iceberg reserve included
+  task automatic test_fok_exact();
+    crl_book_msg_t msg;
+    release_message(new_order(0, 2, SideSell, MidTick, 40, OrdIceberg, TifDay, 1'b0, 10));
+    release_message(new_order(0, 4, SideSell, MidTick + 1, 20));
+    release_message(new_order(0, 6, SideSell, MidTick + 2, 50));
+    wait_idle();
+    release_message(new_order(0, 0, SideBuy, MidTick + 1, 61, OrdLimit, TifFok));
+    expect_first(ResStep, RsnNone, "FOK one short of the reachable quantity");
+    if (last_expected[last_expected.size()-1].reason != RsnFokUnfilled) begin
+      $error("FOK one short is not rejected");
+      errors++;
+    end
+    release_message(new_order(0, 0, SideBuy, MidTick + 1, 60, OrdLimit, TifFok));
+    if (!last_expected[last_expected.size()-1].flags.aggressor_done) begin
+      $error("FOK equal to the reachable quantity does not fill");
+      errors++;
+    end
+    wait_idle();
+  endtask
+
+  // Self-trade against an iceberg in the middle of a sweep, in each mode
+  task automatic test_stp_sweep();
+    for (int mode = StpCancelResting; mode <= StpDecrement; mode++) begin
+      crl_book_msg_t msg;
+      release_message(new_order(1, 2, SideSell, MidTick, 10));
+      release_message(new_order(1, 1, SideSell, MidTick + 1, 25, OrdIceberg, TifDay, 1'b0, 5));
+      release_message(new_order(1, 3, SideSell, MidTick + 2, 10));
+      wait_idle();
+      msg          = new_order(1, 0, SideBuy, MidTick + 2, 30);
+      msg.stp_mode = crl_stp_e'(mode);
+      release_message(msg);
+      wait_idle();
+      release_message(mass_inst_msg(1, 0, 1'b1));
+      wait_idle();
+    end
+  endtask
+
+  // An iceberg of another firm ahead of an own-group order: only its
+  // visible part is reachable, so the FOK is killed without a fill
+  task automatic test_fok_own_group();
+    crl_book_msg_t msg;
+    for (int mode = StpCancelResting; mode <= StpDecrement; mode++) begin
+      release_message(new_order(2, 2, SideSell, MidTick, 100, OrdIceberg, TifDay, 1'b0, 10));
+      release_message(new_order(2, 1, SideSell, MidTick, 20));
+      wait_idle();
+      msg          = new_order(2, 0, SideBuy, MidTick, 50, OrdLimit, TifFok);
+      msg.stp_mode = crl_stp_e'(mode);
+      release_message(msg);
+      foreach (last_expected[index]) begin
+        if (mode != StpCancelResting && last_expected[index].kind == ResFill) begin
+          $error("FOK in self-trade mode %0d fills behind an own-group order", mode);
+          errors++;
+        end
+      end
+      wait_idle();
+      release_message(mass_inst_msg(2, 0, 1'b1));
+      wait_idle();
+    end
+  endtask
+
   // A halt sequenced between two messages on one instrument
   task automatic test_halt();
     order_s resting;
@@ -1061,6 +1122,7 @@ module tb_crl_book #(
     while (!(pool_init_done && ladder_init_done)) step();
     last_progress = cycle;
 
+    stp_random = test_name == "random";
     open_instruments();
     unique case (test_name)
       "random":   random_traffic(messages);
@@ -1071,6 +1133,9 @@ module tb_crl_book #(
       "modify":   test_modify();
       "exhaust":  test_exhaust();
       "halt":     test_halt();
+      "fok":      test_fok_exact();
+      "stp":      test_stp_sweep();
+      "fok_own":  test_fok_own_group();
       default:    $fatal(1, "unknown test %s", test_name);
     endcase
     wait_idle();
