@@ -357,6 +357,7 @@ module crl_journal_writer #(
   // not yet committed), issue and tail.
   desc_t     [DescDepth-1:0] desc_q;
   logic      [DescDepth-1:0] desc_ok_q;
+  logic      [DescDepth-1:0] desc_sent_q;
   desc_ptr_t                 tail_q;
   desc_ptr_t                 issue_q;
   desc_ptr_t                 head_q;
@@ -547,6 +548,7 @@ module crl_journal_writer #(
       head_q         <= '0;
       fail_q         <= '0;
       desc_ok_q      <= '0;
+      desc_sent_q    <= '0;
       error_seen_q   <= 1'b0;
       stopped_q      <= 1'b0;
       retry_count_q  <= '0;
@@ -555,10 +557,14 @@ module crl_journal_writer #(
       commit_units_q <= '0;
     end else begin
       if (close) begin
-        tail_q                            <= tail_q + 1'b1;
-        desc_ok_q[tail_q[DescIndexW-1:0]] <= 1'b0;
+        tail_q                              <= tail_q + 1'b1;
+        desc_ok_q[tail_q[DescIndexW-1:0]]   <= 1'b0;
+        desc_sent_q[tail_q[DescIndexW-1:0]] <= 1'b0;
       end
 
+      if (aw_load) begin
+        desc_sent_q[issue_q[DescIndexW-1:0]] <= 1'b1;
+      end
       if (rewind) begin
         issue_q <= fail_q;
       end else if (aw_load || issue_skip) begin
@@ -628,7 +634,7 @@ module crl_journal_writer #(
   assign commit_ptr_o   = commit_ptr_q;
   assign commit_units_o = commit_units_q;
   assign stopped_o      = stopped_q;
-  assign retry_o        = retry;
+  assign retry_o        = aw_load && desc_sent_q[issue_q[DescIndexW-1:0]];
 
   // --------------------------------------------------------------------------
   // Assertions

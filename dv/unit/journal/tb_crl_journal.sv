@@ -774,6 +774,7 @@ module tb_crl_journal #(
 
   int unsigned retries_at_force;
   int unsigned lost = 0;
+  bit          had_reset = 1'b0;
   int unsigned resets_seen = 0;
 
   // Everything in flight is gone after a reset, and the ring starts again at
@@ -782,6 +783,7 @@ module tb_crl_journal #(
     lost += in_flight;
     in_flight = 0;
     resets_seen++;
+    had_reset = 1'b1;
     retire_queue.delete();
     front_queue.delete();
     front_due.delete();
@@ -922,9 +924,11 @@ module tb_crl_journal #(
         retries_at_force = retry_events;
         wait (stopped);
         repeat (2) @(negedge clk);
-        if (retry_events - retries_at_force != int'(retry_limit)) begin
+        // Every round resends at least the failed burst, and the burst that
+        // failed first is sent retry_limit times more before the stop.
+        if (retry_events - retries_at_force < int'(retry_limit)) begin
           fail($sformatf(
-               "%0d retries before the stop, expected %0d",
+               "%0d retries before the stop, expected at least %0d",
                retry_events - retries_at_force,
                retry_limit
                ));
@@ -964,6 +968,12 @@ module tb_crl_journal #(
     end
     if (retire_events != retired) begin
       fail($sformatf("%0d retire_msg events for %0d messages", retire_events, retired));
+    end
+    // Each error response leads to exactly one resend of its burst, unless
+    // a reset dropped the burst first.
+    if (!had_reset && retry_events != host_errors) begin
+      fail($sformatf("%0d journal_retry events for %0d error responses", retry_events, host_errors
+           ));
     end
     if (host_protocol_errors != 0) begin
       fail($sformatf("%0d AXI protocol errors", host_protocol_errors));
