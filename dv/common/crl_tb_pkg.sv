@@ -14,10 +14,12 @@ package crl_tb_pkg;
   longint unsigned cycle;
   int unsigned error_count;
   int unsigned error_limit = 40;
+  bit verbose;
 
   function automatic void tb_error(string text);
     error_count++;
     $display("ERROR [%0d] %s", cycle, text);
+    $fflush();
     if (error_count >= error_limit) $fatal(1, "too many errors");
   endfunction
 

@@ -135,7 +135,10 @@ module tb_top;
   longint unsigned max_cycles = 3_000_000;
 
   always @(posedge clk) begin
-    if (cycle > max_cycles) $fatal(1, "watchdog: test still running after %0d cycles", cycle);
+    if (cycle > max_cycles) begin
+      $fflush();
+      $fatal(1, "watchdog: test still running after %0d cycles", cycle);
+    end
   end
 
   // Nothing moves during reset or the initialization walk
@@ -173,6 +176,7 @@ module tb_top;
     if (!$value$plusargs("test=%s", test_name)) test_name = "top_smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 3_000_000;
+    verbose = $test$plusargs("verbose");
     void'($urandom(seed));
     scoreboard = new(Cfg);
     scoreboard.keep_journal = 1'b1;

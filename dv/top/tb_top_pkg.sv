@@ -328,6 +328,13 @@ package tb_top_pkg;
       while (quiet < 100) begin
         @(tick);
         waited++;
+        if (verbose && waited % 10_000 == 0)
+          $display(
+              "drain: %0d cycles, ports idle %0b, scoreboard idle %0b",
+              waited,
+              ports_idle(),
+              scoreboard.idle()
+          );
         if (ports_idle() && scoreboard.idle()) quiet++;
         else quiet = 0;
         if (waited > timeout) begin
@@ -529,6 +536,14 @@ package tb_top_pkg;
           frame = limit(instrument, side, tick, quantity);
         end
         submit(session, frame);
+        if (verbose)
+          $display(
+              "traffic: message %0d session %0d type %0h at cycle %0d",
+              n,
+              session,
+              frame.header.msg_type,
+              cycle
+          );
         if (n % 500 == 499)
           $display(
               "traffic: %0d messages sent, %0d journaled at cycle %0d",
@@ -596,7 +611,10 @@ package tb_top_pkg;
         if (data[bit_index] == value) return;
         waited++;
         if (waited > timeout) begin
-          tb_error($sformatf("%s bit %0d stays %0b", name, bit_index, data[bit_index]));
+          tb_error(
+              $sformatf(
+              "%s bit %0d stays %0b (register reads %08h)", name, bit_index, data[bit_index], data
+              ));
           return;
         end
         wait_cycles(20);
@@ -831,11 +849,11 @@ package tb_top_pkg;
       apply_reset(20, 1);
       backpressure(100, 0, 100, 0);
       for (int port = 0; port < int'(cfg.NumPorts); port++) port_heartbeat_interval[port] = 0;
-      configure();
+      configure(10_000);
       for (int port = 0; port < int'(cfg.NumPorts); port++)
         port_heartbeat_interval[port] = heartbeat_interval;
       if (run == 0) backpressure(90, 5, 90, 5);
-      else backpressure(50, 40, 40, 60);
+      else backpressure(60, 40, 40, 60);
       base = TimeStart + 64'd100_000;
       while (now_ns < base - 64'd5000) @(tick);
 
@@ -855,6 +873,13 @@ package tb_top_pkg;
         port_queue[links[plan[i].session].port].push_back(item);
       end
       drain(400_000);
+      foreach (scoreboard.journal_log[i])
+        if (scoreboard.journal_log[i].frame.header.flags[7])
+          tb_error($sformatf(
+                   "determinism: gseq %0d was late in run %0d, so the runs are not comparable",
+                   scoreboard.journal_log[i].gseq,
+                   run
+                   ));
       run_reports[run] = scoreboard.report_log;
       run_feed[run]    = scoreboard.feed_log;
       run_ring[run]    = scoreboard.ring.log;
@@ -876,7 +901,7 @@ package tb_top_pkg;
         entry.session = traffic_sessions[rng.below(traffic_sessions.size())];
         entry.frame =
             limit(instrument, side, tick, rng.range(1, 20), rng.chance(20) ? TifIoc : TifDay);
-        at += rng.range(0, 40);
+        at += rng.range(20, 120);
         entry.at = at;
         plan.push_back(entry);
       end
@@ -908,6 +933,13 @@ package tb_top_pkg;
                  run_feed[0].size(),
                  run_feed[1].size()
                  ));
+      foreach (run_ring[0][i]) begin
+        if (i >= run_ring[1].size() || run_ring[0][i] != run_ring[1][i]) begin
+          $display("determinism: first ring difference at unit %0d: %032h against %032h", i,
+                   run_ring[0][i], (i < run_ring[1].size()) ? run_ring[1][i] : '0);
+          break;
+        end
+      end
       if (run_ring[0] != run_ring[1])
         tb_error($sformatf(
                  "determinism: journal differs between runs (%0d and %0d units)",
@@ -1370,7 +1402,9 @@ package tb_top_pkg;
         session    = traffic_sessions[i%traffic_sessions.size()];
         side       = rng.chance(50);
         instrument = (instruments == 1) ? 3 : i % instruments;
-        submit(session, limit(instrument, side, (side == SideBuy) ? 2 : mid_tick * 2 - 3, 1), 0);
+        submit(session, limit(
+               instrument, side, (side == SideBuy) ? mid_tick - 3 : mid_tick + 3, lot(instrument)),
+               0);
       end
       drain(200_000);
       if (feed_event_cycle.size() < events_before + count) begin
