@@ -678,7 +678,7 @@ module crl_match #(
 
   assign issue_ready_o = (state_q == StIdle) && !result_stall_i;
   assign issue_take = issue_valid_i && issue_ready_o;
-  assign book_idle_o = (state_q == StIdle) && !issue_valid_i;
+  assign book_idle_o = (state_q == StIdle) && !finish_valid_q;
 
   assign remainder_rests = !agg_q.market && !agg_q.immediate && !stp_cancel_q;
   assign remainder_reason = stp_cancel_q ? RsnSelfTrade :
