@@ -149,7 +149,7 @@ module crl_ingress #(
   logic [SessionW-1:0] cod_session_q;
   logic                cod_take;
 
-  assign cod_ready_o = ~cod_pending_q;
+  assign cod_ready_o = ~cod_pending_q & init_done_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

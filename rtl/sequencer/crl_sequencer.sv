@@ -136,6 +136,21 @@ module crl_sequencer #(
   end
 
   // --------------------------------------------------------------------------
+  // Reset
+  // --------------------------------------------------------------------------
+
+  // No input is taken while reset is asserted, and none in the cycle it ends.
+  logic running_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Port queues
   // --------------------------------------------------------------------------
 
@@ -156,16 +171,16 @@ module crl_sequencer #(
   logic            [NumInputs-1:0]            input_late;
 
   for (genvar port = 0; port < NumPorts; port++) begin : gen_port_inputs
-    assign input_valid[port]  = port_valid_i[port];
+    assign input_valid[port]  = port_valid_i[port] & running_q;
     assign input_entry[port]  = port_entry_i[port];
     assign input_idle[port]   = idle_bound_q;
-    assign port_ready_o[port] = input_ready[port];
+    assign port_ready_o[port] = input_ready[port] & running_q;
   end
 
-  assign input_valid[ControlPort] = ctl_valid_i;
+  assign input_valid[ControlPort] = ctl_valid_i & running_q;
   assign input_entry[ControlPort] = ctl_entry;
   assign input_idle[ControlPort]  = time_history_q[2];
-  assign ctl_ready_o              = input_ready[ControlPort];
+  assign ctl_ready_o              = input_ready[ControlPort] & running_q;
 
   for (genvar port = 0; port < NumInputs; port++) begin : gen_port
     localparam int unsigned Slot = NumNodes + port;
@@ -259,7 +274,7 @@ module crl_sequencer #(
   logic           [   RobBits-1:0] rob_index_next;
 
   assign output_free = ~release_valid_o | release_ready_i;
-  assign may_release = output_free & ~stop_i & ~gseq_carry_q &
+  assign may_release = running_q & output_free & ~stop_i & ~gseq_carry_q &
                        (in_flight_q != CreditBits'(Cfg.MaxInFlight));
 
   assign root_pop = may_release & ~settings_i.replay_mode & slot_valid[0];

@@ -515,16 +515,21 @@ module tb_crl_sequencer #(
   task automatic test_random();
     random_traffic(3000, 40, 400, 200);
 
-    // reset in mid-traffic, with an entry on every input in the first cycle
+    // reset in mid-traffic, with an entry on every input in the first cycle;
+    // the sequencer takes nothing in that cycle and every entry after it
     send_gap = 0;
     apply_reset();
     for (int unsigned input_index = 0; input_index < NumInputs; input_index++) begin
       send(input_index, now_ns);
     end
-    @(posedge clk);
-    @(posedge clk);
+    @(negedge clk);
+    if (port_ready != '0 || ctl_ready) begin
+      $error("first cycle after reset: inputs ready");
+      errors++;
+    end
+    repeat (4) @(posedge clk);
     if (accepted_from[0] != 1 || accepted_from[ControlPort] != 1) begin
-      $error("first cycle after reset: entries not taken");
+      $error("after reset: entries not taken");
       errors++;
     end
     send_gap = 1;
