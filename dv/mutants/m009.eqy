@@ -6,8 +6,8 @@
 # The clamp returns low both when the reference is below low and when it
 # equals low, unless the range is empty (low above high). Only a gap
 # candidate can be empty, and then its present bit is low and its stage-1
-# point and distance are never read. Those registers are left unmatched, so
-# the proof runs through them sequentially.
+# point and distance are never read. Those nets are left unmatched, so the
+# proof runs through the stage-1 registers.
 
 [gold]
 read_slang -D SYNTHESIS --top crl_auction {gold}/rtl/crl_pkg.sv {gold}/rtl/auction/crl_auction.sv
@@ -22,8 +22,10 @@ memory_map
 opt_clean
 
 [match *]
+gold-nomatch point*
 gold-nomatch s1_point_q*
 gold-nomatch s1_distance_q*
+gate-nomatch point*
 gate-nomatch s1_point_q*
 gate-nomatch s1_distance_q*
 
