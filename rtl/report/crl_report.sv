@@ -63,7 +63,7 @@ module crl_report #(
   localparam int unsigned WalkW = $clog2(WalkRows + 1);
   localparam logic [7:0] DropLimit = 8'd240;
 
-  // Only the port timeout and the durable bit are read here
+  // Only the port timeout, the durable bit and the replay mode are read here
   logic unused_settings;
 
   assign unused_settings = ^settings_i;
@@ -406,7 +406,7 @@ module crl_report #(
   // Durable output holds the beat until its own result record is committed.
   // The comparison is registered against the previous cycle's commit count,
   // which can only delay a release by one cycle because the count never falls.
-  // Suppressed beats skip the hold because replay writes no journal.
+  // Replay writes no journal, so beats in replay mode skip the hold.
   logic s1_committed;
   logic s2_committed;
   logic committed_q;
@@ -414,7 +414,7 @@ module crl_report #(
 
   assign s1_committed = ($signed(commit_units_i - s1_units_q) >= 0);
   assign s2_committed = ($signed(commit_units_i - s2_units_q) >= 0);
-  assign committed    = s2_suppress_q | !settings_i.durable | committed_q;
+  assign committed    = s2_suppress_q | settings_i.replay_mode | !settings_i.durable | committed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
