@@ -447,7 +447,7 @@ package tb_top_pkg;
         int         session;
         int         instrument;
         int         kind;
-        int         tick;
+        int         level;
         int         quantity;
         bit         side;
         longint     order_id;
@@ -472,7 +472,7 @@ package tb_top_pkg;
         end
         if (traffic_stop) break;
         side     = rng.chance(50);
-        tick     = int'(mid_tick) + (side == SideBuy ? rng.range(-6, 2) : rng.range(-2, 6));
+        level    = int'(mid_tick) + (side == SideBuy ? rng.range(-6, 2) : rng.range(-2, 6));
         quantity = rng.range(1, 20) * lot(instrument);
         kind     = int'(rng.below(100));
         order_id = -1;
@@ -485,15 +485,15 @@ package tb_top_pkg;
           if (kind < 85) begin
             frame = make_cancel(0, 0, instrument, 32'(order_id));
           end else begin
-            tick = scoreboard.model.orders[slot].tick + (rng.chance(50) ? 0 : rng.range(-2, 2));
-            if (tick < 0) tick = 0;
+            level = scoreboard.model.orders[slot].tick + (rng.chance(50) ? 0 : rng.range(-2, 2));
+            if (level < 0) level = 0;
             frame = make_modify(
                 0,
                 0,
                 instrument,
                 32'(order_id),
                 price_at(
-                    instrument, tick
+                    instrument, level
                 ),
                 rng.range(
                     1, 25
@@ -504,7 +504,7 @@ package tb_top_pkg;
         end else if (kind < 10 && instrument != 2) begin
           frame = make_new_order(0, 0, instrument, side, OrdMarket, TifIoc, 0, quantity);
         end else if (kind < 25) begin
-          frame = limit(instrument, side, tick, quantity, TifIoc);
+          frame = limit(instrument, side, level, quantity, TifIoc);
         end else if (rich && kind < 30) begin
           frame = make_new_order(0, 0, instrument, side, OrdLimit, TifFok,
                                  price_at(instrument, tick), quantity);
@@ -517,7 +517,7 @@ package tb_top_pkg;
               OrdIceberg,
               TifDay,
               price_at(
-                  instrument, tick
+                  instrument, level
               ),
               quantity * 3,
               quantity
@@ -526,14 +526,14 @@ package tb_top_pkg;
           frame = limit(
               instrument,
               side,
-              tick,
+              level,
               quantity,
               TifDay,
               crl_stp_e'(rng.range(
                   StpCancelResting, StpCancelBoth))
           );
         end else begin
-          frame = limit(instrument, side, tick, quantity);
+          frame = limit(instrument, side, level, quantity);
         end
         submit(session, frame);
         if (verbose)
@@ -893,14 +893,14 @@ package tb_top_pkg;
       for (int i = 0; i < 300; i++) begin
         tb_plan_t entry;
         int       instrument;
-        int       tick;
+        int       level;
         bit       side;
         instrument = int'(rng.below(4)) + 3;
         side = rng.chance(50);
-        tick = int'(mid_tick) + (side == SideBuy ? rng.range(-5, 1) : rng.range(-1, 5));
+        level = int'(mid_tick) + (side == SideBuy ? rng.range(-5, 1) : rng.range(-1, 5));
         entry.session = traffic_sessions[rng.below(traffic_sessions.size())];
         entry.frame =
-            limit(instrument, side, tick, rng.range(1, 20), rng.chance(20) ? TifIoc : TifDay);
+            limit(instrument, side, level, rng.range(1, 20), rng.chance(20) ? TifIoc : TifDay);
         at += rng.range(20, 120);
         entry.at = at;
         plan.push_back(entry);
@@ -1342,7 +1342,7 @@ package tb_top_pkg;
       quiet_setup();
       fills = 60;
       for (int i = 0; i < 6; i++)
-        submit(1 + 2 * (i % 4), make_new_order(
+        submit(1 + 2 * (i % 2) + 6 * (i / 4 % 2), make_new_order(
                0, 0, 3, SideSell, OrdIceberg, TifDay, price_at(3, 10 + i), 100, 10), 0);
       drain();
       events_before = feed_event_cycle.size();
