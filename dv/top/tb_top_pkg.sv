@@ -507,7 +507,7 @@ package tb_top_pkg;
           frame = limit(instrument, side, level, quantity, TifIoc);
         end else if (rich && kind < 30) begin
           frame = make_new_order(0, 0, instrument, side, OrdLimit, TifFok,
-                                 price_at(instrument, tick), quantity);
+                                 price_at(instrument, level), quantity);
         end else if (rich && kind < 36) begin
           frame = make_new_order(
               0,
