@@ -154,6 +154,29 @@ module crl_order_pool_free #(
   a_returned_slot_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       return_valid_i |-> 32'(return_id_i[IdSlotBits-1:0]) < 32'(high_water_q));
+
+  // Shadow of the slots held between return and allocation
+  logic  [Cfg.NumOrders-1:0] held_q;
+  slot_t                     return_slot;
+  slot_t                     pop_slot;
+
+  assign return_slot = slot_t'(return_id_i[IdSlotBits-1:0]);
+  assign pop_slot    = slot_t'(prefetch_id[IdSlotBits-1:0]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned slot = 0; slot < Cfg.NumOrders; slot++) held_q[slot] <= 1'b0;
+    end else begin
+      if (prefetch_pop) held_q[pop_slot] <= 1'b0;
+      if (return_valid_i) held_q[return_slot] <= 1'b1;
+    end
+  end
+
+  a_slot_held_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) return_valid_i |-> !held_q[return_slot]);
+
+  a_popped_slot_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) prefetch_pop |-> held_q[pop_slot]);
 `endif
 
 endmodule
