@@ -82,8 +82,8 @@ enum {
 #define CRL_STATUS_MAILBOX_FULL          (1u << 4)
 
 #define CRL_IRQ_INIT_DONE                (1u << 0)
-#define CRL_IRQ_PORT_FAILED              (1u << 1)
-#define CRL_IRQ_JOURNAL_STOPPED          (1u << 2)
+#define CRL_IRQ_JOURNAL_STOPPED          (1u << 1)
+#define CRL_IRQ_PORT_FAILED              (1u << 2)
 #define CRL_IRQ_REPLAY_DIVERGENCE        (1u << 3)
 
 #define CRL_SKEW_MAX_NS                  10000u

@@ -67,10 +67,10 @@ module crl_control_regs #(
   localparam int unsigned StDiverged = 3;
   localparam int unsigned StMailboxFull = 4;
 
-  // Interrupt bits
+  // Interrupt bits, in the order of crl_irq_t
   localparam int unsigned IrqInitDone = 0;
-  localparam int unsigned IrqPortFailed = 1;
-  localparam int unsigned IrqJrnStopped = 2;
+  localparam int unsigned IrqJrnStopped = 1;
+  localparam int unsigned IrqPortFailed = 2;
   localparam int unsigned IrqDivergence = 3;
   localparam int unsigned NumIrq = 4;
 

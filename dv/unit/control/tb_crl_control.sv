@@ -599,7 +599,7 @@ module tb_crl_control;
     apb_req.penable = 1'b0;
     apb_req.pwrite  = 1'b1;
     apb_req.paddr   = status_address;
-    apb_req.pwdata  = 32'h4;
+    apb_req.pwdata  = 32'h2;
     apb_req.pstrb   = 4'hF;
     @(negedge clk);
     apb_req.penable = 1'b1;
@@ -607,12 +607,12 @@ module tb_crl_control;
     @(negedge clk);
     apb_req.psel    = 1'b0;
     apb_req.penable = 1'b0;
-    check_read(status_address, 32'h4, "IRQ_STATUS set against clear");
-    apb_write(status_address, 32'h4);
+    check_read(status_address, 32'h2, "IRQ_STATUS set against clear");
+    apb_write(status_address, 32'h2);
     check_read(status_address, 32'h0, "IRQ_STATUS clear after the race");
 
     // Enable masks each source
-    apb_write(enable_address, 32'h2);
+    apb_write(enable_address, 32'h4);
     port_failed[1] = 1'b1;
     @(negedge clk);
     #1;
