@@ -129,6 +129,7 @@ module crl_ingress_session #(
   session_row_t                ram_wdata;
   session_row_t                ram_rdata;
   logic                        issue;
+  logic                        issue_row;
 
   // Stage registers: 1 reads the table, 2 multiplies, 3 selects the row, 4
   // decides and 5 writes back.
@@ -139,7 +140,8 @@ module crl_ingress_session #(
   logic                        row_q     [1:5];
   session_row_t                new_row_q;
 
-  assign issue = op_valid_i & issue_slot_o;
+  assign issue     = op_valid_i & issue_slot_o;
+  assign issue_row = needs_row(op_i.kind, op_i.reason, op_i.frame.header.msg_type);
 
   always_comb begin
     ram_req   = 1'b0;
@@ -155,9 +157,7 @@ module crl_ingress_session #(
       ram_req  = 1'b1;
       ram_we   = 1'b1;
       ram_addr = address_t'(op_q[5].session);
-    end else if (issue && needs_row(
-            op_i.kind, op_i.reason, op_i.frame.header.msg_type
-        ) && op_i.kind != OpDefine) begin
+    end else if (issue && issue_row && op_i.kind != OpDefine) begin
       ram_req = 1'b1;
     end
   end
@@ -189,7 +189,7 @@ module crl_ingress_session #(
 
   always_ff @(posedge clk_i) begin
     op_q[1]   <= op_i;
-    row_q[1]  <= needs_row(op_i.kind, op_i.reason, op_i.frame.header.msg_type);
+    row_q[1]  <= issue_row;
     now_q[1]  <= period_q;
     now_dec_q <= period_dec_q;
     for (int unsigned stage = 2; stage <= 5; stage++) begin
@@ -496,9 +496,8 @@ module crl_ingress_session #(
       issue && op_i.kind == OpFrame |-> 32'(op_i.port) < NumPorts);
 
   a_session_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue && needs_row(
-      op_i.kind, op_i.reason, op_i.frame.header.msg_type
-  ) |-> 32'(op_i.session) < Cfg.NumSessions);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue && issue_row |-> 32'(op_i.session) < Cfg.NumSessions);
 
   a_one_outcome :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
