@@ -886,7 +886,7 @@ package tb_top_pkg;
         links[plan[i].session].next_seq++;
         while (now_ns + 64'd300 < frame.timestamp) @(tick);
         item =
-            make_item(frame, ExpSequenced, RsnNone, 0, int'($urandom_range((run == 0) ? 2 : 200)));
+            make_item(frame, ExpSequenced, RsnNone, 0, int'($urandom_range((run == 0) ? 2 : 40)));
         item.stamp = 1'b0;
         port_queue[links[plan[i].session].port].push_back(item);
       end
