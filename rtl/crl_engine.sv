@@ -147,8 +147,11 @@ module crl_engine #(
   logic        retire_valid;
   logic        retire_ready;
   crl_retire_t retire;
+  logic        report_retire_valid;
   logic        report_retire_ready;
+  logic        pool_retire_valid;
   logic        pool_retire_ready;
+  logic        retire_fire;
 
   // Journal status
   logic [31:0] write_ptr;
@@ -225,7 +228,20 @@ module crl_engine #(
   logic                       auction_valid;
   crl_auction_ctx_t           auction_ctx_in;
 
-  assign retire_ready = report_retire_ready & pool_retire_ready;
+  // Retire goes to the formatter and the pool, each of which may stall it;
+  // the listeners below take a beat once both have.
+  crl_fork #(
+    .NumOut(2)
+  ) u_retire_fork (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (retire_valid),
+    .in_ready_o (retire_ready),
+    .out_valid_o({report_retire_valid, pool_retire_valid}),
+    .out_ready_i({report_retire_ready, pool_retire_ready})
+  );
+
+  assign retire_fire = retire_valid & retire_ready;
 
   assign events = ingress_events | sequencer_events | risk_events |
                   match_events | journal_events | report_events;
@@ -257,7 +273,7 @@ module crl_engine #(
     .cod_ready_o   (cod_ready),
     .cod_session_i (cod_session),
     .port_idle_o   (port_idle),
-    .retire_valid_i(retire_valid & retire_ready),
+    .retire_valid_i(retire_fire),
     .retire_i      (retire),
     .events_o      (ingress_events)
   );
@@ -316,7 +332,7 @@ module crl_engine #(
     .book_valid_o  (book_valid),
     .book_ready_i  (book_ready),
     .book_msg_o    (book_msg),
-    .retire_valid_i(retire_valid & retire_ready),
+    .retire_valid_i(retire_fire),
     .retire_i      (retire),
     .events_o      (risk_events)
   );
@@ -337,7 +353,7 @@ module crl_engine #(
     .dyn_write_i      (dyn_write),
     .dyn_write_index_i(dyn_write_index),
     .dyn_write_data_i (dyn_write_data),
-    .retire_valid_i   (retire_valid & retire_ready),
+    .retire_valid_i   (retire_fire),
     .retire_i         (retire)
   );
 
@@ -473,7 +489,7 @@ module crl_engine #(
     .session_next_index_i(session_next_index),
     .session_next_valid_o(session_next_valid),
     .session_next_o      (session_next),
-    .retire_valid_i      (retire_valid & report_retire_ready),
+    .retire_valid_i      (pool_retire_valid),
     .retire_ready_o      (pool_retire_ready),
     .retire_i            (retire)
   );
@@ -573,7 +589,7 @@ module crl_engine #(
     .ready_i          (ready_q),
     .init_done_o      (report_init_done),
     .settings_i       (settings),
-    .retire_valid_i   (retire_valid & pool_retire_ready),
+    .retire_valid_i   (report_retire_valid),
     .retire_ready_o   (report_retire_ready),
     .retire_i         (retire),
     .reject_valid_i   (reject_valid),
@@ -616,7 +632,7 @@ module crl_engine #(
     .cod_valid_o        (cod_valid),
     .cod_ready_i        (cod_ready),
     .cod_session_o      (cod_session),
-    .retire_valid_i     (retire_valid & retire_ready),
+    .retire_valid_i     (retire_fire),
     .retire_i           (retire),
     .write_ptr_i        (write_ptr),
     .commit_ptr_i       (commit_ptr),

@@ -6,3 +6,4 @@ rtl/common/crl_rr_arb.sv
 rtl/common/crl_ffs_pick.sv
 rtl/common/crl_ffs.sv
 rtl/common/crl_mul32.sv
+rtl/common/crl_fork.sv
