@@ -50,11 +50,12 @@ module crl_tb_gateway
           busy = 1'b0;
           port_rx_transfers[Port]++;
           port_accept_cycle[Port] = cycle;
-          sent.frame              = current.frame;
-          sent.port               = Port;
-          sent.expectation        = current.expectation;
-          sent.reason             = current.reason;
-          sent.accept_cycle       = cycle;
+          if (current.frame.header.msg_type != MsgHeartbeat) accept_log.push_back(cycle);
+          sent.frame        = current.frame;
+          sent.port         = Port;
+          sent.expectation  = current.expectation;
+          sent.reason       = current.reason;
+          sent.accept_cycle = cycle;
           if (scoreboard != null) scoreboard.frame_sent(sent);
         end else begin
           beat++;

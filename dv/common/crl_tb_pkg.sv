@@ -353,6 +353,7 @@ package crl_tb_pkg;
   longint unsigned port_rx_transfers[MaxPorts];
   longint unsigned port_reports[MaxPorts];
   longint unsigned port_report_cycle[MaxPorts];
+  longint unsigned accept_log[$];
 
   // Feed receiver
   int unsigned feed_ready_percent = 80;

@@ -175,7 +175,6 @@ package tb_top_pkg;
     } tb_link_t;
 
     crl_tb_rng       rng;
-    string           test_name;
     int unsigned     seed;
     tb_inst_def_t    inst_table         [];
     tb_session_def_t session_table      [];
@@ -1350,6 +1349,25 @@ package tb_top_pkg;
       submit(0, limit(6, SideBuy, 29, 5), 0);
     endtask
 
+    // Frames from every port back to back, measured before the port queues fill
+    task test_ingress_rate();
+      int frames;
+      int first;
+      quiet_setup();
+      frames = 6 * int'(cfg.NumPorts);
+      first  = accept_log.size();
+      for (int i = 0; i < frames; i++)
+        submit(i % int'(cfg.NumPorts) + ((cfg.NumPorts > 2) ? int'(cfg.NumPorts) : 0), limit(
+               3 + i % 4, SideBuy, 2 + i % 8, 1), 0);
+      drain();
+      if (accept_log.size() < first + frames) begin
+        tb_error("ingress rate: frames missing");
+        return;
+      end
+      $display("MEASURED ingress_interval %0.2f",
+               real'(accept_log[first+frames-1] - accept_log[first]) / real'(frames - 1));
+    endtask
+
     task test_iceberg_sweep_rate();
       int fills;
       int events_before;
@@ -1490,6 +1508,7 @@ package tb_top_pkg;
           "top_iceberg_sweep_rate":        test_iceberg_sweep_rate();
           "top_auction_uncross":           test_auction_uncross();
           "top_halt_in_flight_state":      test_halt_in_flight_state();
+          "top_ingress_rate":              test_ingress_rate();
           default:                         $fatal(1, "unknown test %s", name);
         endcase
       end else begin
