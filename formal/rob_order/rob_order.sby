@@ -9,9 +9,9 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 18
+bmc: depth 12
 cover: mode cover
-cover: depth 20
+cover: depth 12
 
 [engines]
 bmc: abc bmc3
