@@ -522,8 +522,8 @@ module tb_crl_ingress #(
   // Session definitions and other control inputs
   // --------------------------------------------------------------------------
 
-  task automatic define_session(int unsigned session, int unsigned port, logic enable, logic cod,
-                                int unsigned rate, int unsigned burst);
+  task automatic retire_define(int unsigned session, int unsigned port, logic enable, logic cod,
+                               int unsigned rate, int unsigned burst, crl_res_kind_e kind);
     crl_body_session_t body;
     body                      = '0;
     body.session              = 16'(session);
@@ -536,12 +536,17 @@ module tb_crl_ingress #(
     retire                       = '0;
     retire.frame.header.msg_type = MsgSessionDefine;
     retire.frame.body            = body;
-    retire.result.kind           = ResAdminAck;
+    retire.result.kind           = kind;
     retire.first                 = 1'b1;
     retire.last                  = 1'b1;
     retire_valid                 = 1'b1;
     @(negedge clk);
     retire_valid = 1'b0;
+  endtask
+
+  task automatic define_session(int unsigned session, int unsigned port, logic enable, logic cod,
+                                int unsigned rate, int unsigned burst);
+    retire_define(session, port, enable, cod, rate, burst, ResAdminAck);
     sessions[session] = '{
         enable: enable,
         cod: cod,
@@ -878,6 +883,39 @@ module tb_crl_ingress #(
     wait_quiet();
   endtask
 
+  // Definitions that the front rejected retire with ResReject and must
+  // leave the session table as it was.
+  task automatic test_define_reject();
+    define_all();
+    for (int unsigned round = 0; round < 3; round++) begin
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        send_frame(port, make_frame(MsgNewOrder, port, next_seq[port], next_stamp(port)));
+        next_seq[port]++;
+      end
+      wait_quiet();
+      for (int unsigned session = 0; session < UsedSessions; session++) begin
+        retire_define(session, (session + 1) % NumPorts, round[0], ~sessions[session].cod,
+                      $urandom_range(1, 5), $urandom_range(1, 5), ResReject);
+      end
+      retire_define(NumSessions + round, 0, 1'b1, 1'b1, 0, 0, ResReject);
+      retire_define(32'hFFFF, 0, 1'b0, 1'b0, 0, 0, ResReject);
+    end
+
+    // sequence numbers, ports, enables and the unthrottled buckets all held
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      for (int unsigned count = 0; count < 4; count++) begin
+        send_frame(port, make_frame(MsgNewOrder, port, next_seq[port], next_stamp(port)));
+        next_seq[port]++;
+      end
+      send_frame(port, make_frame(MsgSessionDown, port, 32'd0, next_stamp(port)));
+    end
+    wait_quiet();
+    if (model_rejects != 0) begin
+      $error("define_reject: %0d frames rejected after rejected definitions", model_rejects);
+      errors++;
+    end
+  endtask
+
   task automatic test_rate();
     int unsigned start_entries;
     int unsigned start_cycle;
@@ -989,15 +1027,16 @@ module tb_crl_ingress #(
     end
 
     case (test_name)
-      "random":       test_random(4000);
-      "field_checks": test_field_checks();
-      "sequence":     test_sequence();
-      "throttle":     test_throttle();
-      "session_down": test_session_down();
-      "idle_ports":   test_idle_ports();
-      "replay":       test_replay();
-      "rate":         test_rate();
-      "reset":        test_reset();
+      "random":        test_random(4000);
+      "field_checks":  test_field_checks();
+      "sequence":      test_sequence();
+      "throttle":      test_throttle();
+      "session_down":  test_session_down();
+      "idle_ports":    test_idle_ports();
+      "replay":        test_replay();
+      "rate":          test_rate();
+      "define_reject": test_define_reject();
+      "reset":         test_reset();
       default: begin
         $error("unknown test %s", test_name);
         errors++;
