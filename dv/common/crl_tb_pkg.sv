@@ -355,6 +355,9 @@ package crl_tb_pkg;
   longint unsigned port_report_cycle[MaxPorts];
   longint unsigned accept_log[$];
 
+  // Cycle of the latest sequencer release, probed for the latency figure only
+  longint unsigned release_cycle;
+
   // Feed receiver
   int unsigned feed_ready_percent = 80;
   longint unsigned feed_event_cycle[$];

@@ -89,6 +89,14 @@ module tb_top;
       .irq_o      (irq)
   );
 
+  // Release probe
+  // The latency target counts from the sequencer release, which no port
+  // shows, so this probe reads it from inside the engine. Nothing else in
+  // the testbench looks inside.
+  always @(posedge clk) begin
+    if (u_dut.u_engine.release_valid && u_dut.u_engine.release_ready) release_cycle = cycle;
+  end
+
   // --------------------------------------------------------------------------
   // Models of the outside
   // --------------------------------------------------------------------------

@@ -13,6 +13,13 @@ package tb_top_pkg;
   import "DPI-C" function int crl_counter_index(input string name);
 `endif
 
+  // Targets of the requirements
+  localparam longint unsigned LatencyTarget          = 48;
+  localparam real             InterleavedTarget      = 4.0;
+  localparam real             SingleInstrumentTarget = 16.0;
+  localparam real             FillTarget             = 4.0;
+  localparam real             RateTolerance          = 0.01;
+
   class crl_tb_env;
 
     crl_cfg_t cfg;
@@ -1369,6 +1376,7 @@ package tb_top_pkg;
     endtask
 
     task test_iceberg_sweep_rate();
+      real interval;
       int fills;
       int events_before;
       quiet_setup();
@@ -1384,9 +1392,12 @@ package tb_top_pkg;
         tb_error("iceberg sweep: fills missing on the feed");
         return;
       end
-      $display(
-          "MEASURED iceberg_sweep_cycles_per_fill %0.2f",
-          real'(feed_event_cycle[events_before+fills-1] - feed_event_cycle[events_before]) / real'(fills - 1));
+      interval = real'(feed_event_cycle[events_before+fills-1] - feed_event_cycle[events_before]) /
+                 real'(fills - 1);
+      $display("MEASURED iceberg_sweep_cycles_per_fill %0.2f", interval);
+      if (interval > FillTarget + RateTolerance)
+        tb_error($sformatf("iceberg sweep: %0.2f cycles per fill, target %0.2f", interval,
+                           FillTarget));
     endtask
 
     task quiet_setup();
@@ -1400,7 +1411,9 @@ package tb_top_pkg;
 
     task test_latency();
       longint unsigned worst;
+      longint unsigned worst_release;
       worst = 0;
+      worst_release = 0;
       quiet_setup();
       for (int i = 0; i < 5; i++) begin
         longint unsigned latency;
@@ -1416,11 +1429,19 @@ package tb_top_pkg;
         end
         latency = port_report_cycle[0] - port_accept_cycle[0];
         if (latency > worst) worst = latency;
+        latency = port_report_cycle[0] - release_cycle;
+        if (latency > worst_release) worst_release = latency;
       end
       $display("MEASURED latency_accept_to_report %0d", worst);
+      $display("MEASURED latency_release_to_report %0d", worst_release);
+      if (worst_release > LatencyTarget)
+        tb_error($sformatf("latency %0d cycles from release, target %0d", worst_release,
+                           LatencyTarget));
     endtask
 
     task measure_throughput(int instruments, string label);
+      real             interval;
+      real             target;
       int              count;
       longint unsigned first;
       int              events_before;
@@ -1449,11 +1470,15 @@ package tb_top_pkg;
         return;
       end
       first = feed_event_cycle[events_before+10];
-      $display("MEASURED %s %0.2f", label,
-               real'(feed_event_cycle[events_before+count-11] - first) / real'(count - 21));
+      interval = real'(feed_event_cycle[events_before+count-11] - first) / real'(count - 21);
+      $display("MEASURED %s %0.2f", label, interval);
+      target = (instruments == 1) ? SingleInstrumentTarget : InterleavedTarget;
+      if (interval > target + RateTolerance)
+        tb_error($sformatf("%s: %0.2f cycles per message, target %0.2f", label, interval, target));
     endtask
 
     task test_sweep_rate();
+      real interval;
       int fills;
       int events_before;
       quiet_setup();
@@ -1467,9 +1492,11 @@ package tb_top_pkg;
         tb_error("sweep: fills missing on the feed");
         return;
       end
-      $display(
-          "MEASURED sweep_cycles_per_fill %0.2f",
-          real'(feed_event_cycle[events_before+fills-1] - feed_event_cycle[events_before]) / real'(fills - 1));
+      interval = real'(feed_event_cycle[events_before+fills-1] - feed_event_cycle[events_before]) /
+                 real'(fills - 1);
+      $display("MEASURED sweep_cycles_per_fill %0.2f", interval);
+      if (interval > FillTarget + RateTolerance)
+        tb_error($sformatf("sweep: %0.2f cycles per fill, target %0.2f", interval, FillTarget));
     endtask
 
     // -------------------------------------------------------------------------
