@@ -62,6 +62,8 @@ module crl_journal #(
   logic        rob_item_valid;
   logic        rob_item_ready;
   crl_retire_t rob_item;
+  logic        rob_retire_valid;
+  logic        rob_retire_ready;
 
   crl_journal_rob #(
       .Cfg(Cfg)
@@ -75,8 +77,8 @@ module crl_journal #(
       .result_stall_o(result_stall_o),
       .rob_head_o    (rob_head_o),
       .retire_msg_o  (retire_msg_o),
-      .retire_valid_o(retire_valid_o),
-      .retire_ready_i(retire_ready_i),
+      .retire_valid_o(rob_retire_valid),
+      .retire_ready_i(rob_retire_ready),
       .retire_o      (retire_o),
       .item_valid_o  (rob_item_valid),
       .item_ready_i  (rob_item_ready),
@@ -163,6 +165,7 @@ module crl_journal #(
   logic replay_active;
   /* verilator lint_on UNUSEDSIGNAL */
   logic replay_mismatch;
+  logic replay_wait;
 
   crl_journal_replay #(
       .Cfg      (Cfg),
@@ -183,6 +186,7 @@ module crl_journal #(
       .active_o      (replay_active),
       .divergence_o  (replay_divergence_o),
       .mismatch_o    (replay_mismatch),
+      .wait_o        (replay_wait),
       .done_o        (replay_done),
       .end_ptr_o     (replay_end_ptr),
       .record_count_o(replay_record_count),
@@ -190,6 +194,30 @@ module crl_journal #(
   );
 
   assign suppress_o = settings_i.replay_mode && !settings_i.replay_outputs;
+
+  // --------------------------------------------------------------------------
+  // Replay retire hold
+  // --------------------------------------------------------------------------
+
+  // A replayed beat is held back until its journaled result has been read,
+  // because a slow host read would otherwise look like a divergence. The
+  // journaled results always follow their input record in the ring, so the
+  // reader never waits on a held beat. A beat already presented stays valid
+  // until it is taken.
+  logic retire_shown_q;
+  logic retire_hold;
+
+  assign retire_hold      = replay_wait && !retire_shown_q;
+  assign retire_valid_o   = rob_retire_valid && !retire_hold;
+  assign rob_retire_ready = retire_ready_i && !retire_hold;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_shown_q <= 1'b0;
+    end else begin
+      retire_shown_q <= retire_valid_o && !retire_ready_i;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // AXI4 master

@@ -36,6 +36,7 @@ module crl_journal_replay #(
     output logic active_o,
     output logic divergence_o,
     output logic mismatch_o,
+    output logic wait_o,
 
     // Ring position at the end of a clean replay, for the writer
     output logic        done_o,
@@ -369,7 +370,8 @@ module crl_journal_replay #(
   end
 
   // A regenerated result with nothing journaled to meet it is a divergence
-  // too, because the journal holds every result of every injected message.
+  // too. The retire stream is held on wait_o, so this is only reached by a
+  // beat that was already presented when replay started.
   assign compare_pop = retire_fire_i && active_q && !halted_q && compare_valid;
   assign mismatch    = retire_fire_i && active_q && !halted_q &&
                        (!compare_valid || expected.record != regenerated ||
@@ -394,6 +396,7 @@ module crl_journal_replay #(
   assign active_o       = active_q;
   assign divergence_o   = divergence_q;
   assign mismatch_o     = active_q && !halted_q && (mismatch || read_error);
+  assign wait_o         = active_q && !halted_q && !compare_valid;
   assign done_o         = finish && !halted_q;
   assign end_ptr_o      = parse_ptr_q;
   assign record_count_o = record_count_q;

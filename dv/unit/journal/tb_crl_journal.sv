@@ -92,6 +92,7 @@ module tb_crl_journal #(
   int unsigned        halt_bound = 0;
   logic               read_error = 1'b0;
   logic        [63:0] replay_first = 64'd1;
+  int unsigned        page_read_delay = 0;
 
   initial begin
     void'($value$plusargs("test=%s", test_name));
@@ -153,6 +154,11 @@ module tb_crl_journal #(
         ring_size      = 32'h0004_0000;
         replay_outputs = 1'b1;
       end
+      "journal_replay_slow_read": begin
+        ring_size       = 32'h0004_0000;
+        front_pct       = 60;
+        page_read_delay = 300;
+      end
       "journal_measure": begin
         messages      = 4000;
         release_pct   = 100;
@@ -171,7 +177,8 @@ module tb_crl_journal #(
     endcase
     release_limit = messages;
     if (test_name == "journal_replay" || test_name == "journal_replay_divergence" ||
-        test_name == "journal_replay_wrap" || test_name == "journal_replay_read_error") begin
+        test_name == "journal_replay_wrap" || test_name == "journal_replay_read_error" ||
+        test_name == "journal_replay_slow_read") begin
       release_limit = messages / 2;
       diverge_gseq  = (test_name == "journal_replay_divergence") ? release_limit / 2 : 0;
     end
@@ -276,6 +283,7 @@ module tb_crl_journal #(
       .aw_stall_i       (aw_stall),
       .w_stall_i        (w_stall),
       .b_stall_i        (b_stall),
+      .page_read_delay_i(page_read_delay),
       .error_rate_i     (error_rate),
       .error_force_i    (error_force),
       .read_error_i     (read_error),
@@ -350,7 +358,9 @@ module tb_crl_journal #(
   int unsigned            in_flight = 0;
   int unsigned            retired = 0;
   int unsigned            replayed = 0;
-  message_c               history           [logic [63:0]];
+  message_c               history                 [logic [63:0]];
+  bit                     page_end_input          [logic [63:0]];
+  int unsigned            split_front_rejects = 0;
 
   function automatic void release_message();
     message_c    message;
@@ -420,6 +430,9 @@ module tb_crl_journal #(
     message.complete  = original.complete;
     message.issued    = 0;
     message.results   = original.results;
+    if (page_end_input.exists(injected.gseq) && original.complete) begin
+      split_front_rejects++;
+    end
     if (64'(diverge_gseq) == injected.gseq) begin
       message.results[0].price = ~message.results[0].price;
     end
@@ -718,6 +731,10 @@ module tb_crl_journal #(
       if ({high, low} !== expected.data) begin
         fail($sformatf("input record of gseq %0d wrong at 0x%0h", expected.gseq, read_pos));
       end
+      // its results open the next page
+      if (page_unit == 8'(PageUnits - InputUnits)) begin
+        page_end_input[expected.gseq] = 1'b1;
+      end
       last_input_gseq = expected.gseq;
       units_parsed += InputUnits;
       advance(2 * UnitBytes);
@@ -824,7 +841,7 @@ module tb_crl_journal #(
 
     unique case (test_name)
       "journal_replay", "journal_replay_divergence", "journal_replay_wrap",
-          "journal_replay_read_error": begin
+          "journal_replay_read_error", "journal_replay_slow_read": begin
         // Live traffic runs half the messages. After a reset the ring is
         // replayed, and live traffic then carries on behind it.
         logic [31:0] saved_end;
@@ -886,11 +903,16 @@ module tb_crl_journal #(
         end
 
         wait (replay_first + 64'(replayed) == 64'(release_limit + 1) && retire_queue.size() == 0 &&
-              in_flight == 0);
+              in_flight == 0 || replay_divergence);
         repeat (100) @(negedge clk);
         if (replay_divergence || mismatch_events != 0) begin
           fail("clean replay diverged");
         end
+        if (test_name == "journal_replay_slow_read" && split_front_rejects == 0) begin
+          fail("no front reject had its result on the page after its input");
+        end
+        $display("tb_crl_journal: %0d front rejects replayed across a page end",
+                 split_front_rejects);
         if (write_ptr != saved_end || commit_ptr != saved_end) begin
           fail($sformatf(
                "writer at 0x%0h, commit 0x%0h after replay to 0x%0h",

@@ -17,6 +17,9 @@ module tb_crl_journal_host (
     input int unsigned w_stall_i,
     input int unsigned b_stall_i,
 
+    // Cycles a read burst that opens a page waits before its first beat
+    input int unsigned page_read_delay_i,
+
     // Per-mille chance that a burst answers SLVERR, or every burst when forced
     input int unsigned error_rate_i,
     input logic        error_force_i,
@@ -38,6 +41,7 @@ module tb_crl_journal_host (
   typedef struct {
     logic [63:0] addr;
     int unsigned beats;
+    int unsigned due;
   } burst_t;
 
   typedef struct {
@@ -173,6 +177,7 @@ module tb_crl_journal_host (
         logic [63:0] last_addr;
         burst.addr  = axi_req_i.ar.addr;
         burst.beats = int'(axi_req_i.ar.len) + 1;
+        burst.due   = (burst.addr[PageBits-1:0] == '0) ? cycle + page_read_delay_i : cycle;
         last_addr   = burst.addr + (64'(burst.beats - 1) << UnitShift);
         check(axi_req_i.ar.size == 3'(UnitShift), "read beat size is not 16 bytes");
         check(axi_req_i.ar.burst == AxiBurstIncr, "read burst type is not INCR");
@@ -191,7 +196,9 @@ module tb_crl_journal_host (
       end
       if (axi_rsp_o.r_valid && !axi_req_i.r_ready) begin
         // hold
-      end else if (ar_queue.size() != 0 && $urandom_range(99) >= w_stall_i) begin
+      end else if (ar_queue.size() != 0 && ar_queue[0].due <= cycle && $urandom_range(
+              99
+          ) >= w_stall_i) begin
         logic [63:0] addr;
         addr = ar_queue[0].addr + 64'(read_beat << UnitShift);
         axi_rsp_o.r_valid <= 1'b1;
