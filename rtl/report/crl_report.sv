@@ -659,8 +659,10 @@ module crl_report #(
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // The retire valid arrives gated by the order pool's ready and can fall
-  // without a transfer, so it gets no hold check here.
+  a_retire_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      retire_valid_i && !retire_ready_o |=> retire_valid_i);
+
   a_reject_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       reject_valid_i && !reject_ready_o |=> reject_valid_i && $stable(

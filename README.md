@@ -1,0 +1,111 @@
+# Corella-ME
+
+Corella-ME is an exchange matching engine written in synthesizable
+SystemVerilog for an ASIC on ASAP7 at 533 MHz (period 1.876 ns). Sixteen
+timestamped gateway ports are merged by a fair sequencer, orders are matched
+in per-instrument price ladders backed by a 65,536-order pool, and every input
+and result is written to a journal ring in host memory.
+
+## Block diagram
+
+```
+ gw rx[P] --> ingress --> sequencer --> front (risk, --> dispatch --> book pipeline --> reorder --+--> journal writer --> AXI4 ring
+   AXIS        |  ^         ^    ^       instrument)     window,       (match, pool,     buffer   |                     (128-bit)
+               |  |         |    |          |            scoreboard     ladder, auction)          +--> report and feed --> gw tx[P]
+               |  |         |    +-- replay reader (AXI4 reads)                                                        --> feed (AXIS)
+               |  +-- cancel-on-disconnect     |
+               |            +-- admin mailbox  +-- front rejects go straight to the reorder buffer
+               +-- ingress rejects -------------------------------------------------------------> report
+  time_i --> ingress, sequencer, control        APB4 --> control (registers, counters, interrupts) --> irq_o
+```
+
+The top level is `crl_engine` (rtl/crl_engine.sv). Its twelve units each have
+their own folder under rtl/. The named builds are thin wrappers in
+rtl/builds/: `crl_default`, `crl_lean` (auctions, icebergs, self-trade
+prevention and price bands left out), `crl_small` and `crl_large` (the range
+corners). Each has a file list rtl/crl_<build>.f.
+
+## Features that work
+
+The items below run at the top level and are checked by the testbench
+against its reference model.
+
+- Gateway frame checks, per-session sequence numbers (duplicates dropped, gaps
+  rejected), token-bucket throttles, heartbeats, session-down with
+  cancel-on-disconnect, a future-timestamp bound.
+- Fair sequencer: watermarks, skew window 0 to 10 us, late frames raised and
+  flagged, rotating tie rank, pipelined merge tree, global sequence number.
+- Front pipeline: tick and lot conversion without a divider, quantity limits,
+  permissions, 48-bit notional limit through a pipelined 32x32 multiply,
+  config barriers, slot allocation in sequence order, pool-empty reject.
+- Dispatcher: per-instrument serialization, barriers, two-op park rule.
+- Matching: limit, market, IOC, FOK and minimum quantity with pre-scan,
+  post-only, icebergs with refill, self-trade prevention in four modes, price
+  bands, cancel, modify (checked before any write), session and instrument
+  mass cancel, trading states and halts.
+- Execution reports to each session's bound port, feed events with
+  per-channel sequence numbers, the slow-port rule, durable output.
+- Journal ring writer with retry on error responses, ring-full stall and
+  commit pointer; replay reader with bit-for-bit compare (unit tested).
+- APB4 registers, 64-bit counters, interrupts, admin mailbox, C register
+  header sw/crl_regs.h.
+
+## Measured results
+
+Each figure below was printed by the named test of `make test` at the small
+build unless noted; the test checks it against the requirement's target.
+
+| Figure | Target | Measured | Test |
+|---|---|---|---|
+| Release to first beat of the aggressor's execution report | at most 48 cycles | 31 cycles | top_latency |
+| Single-op messages, 8 instruments interleaved | 4 cycles per message | 10.00 (missed) | top_throughput_8inst |
+| Single-op messages, one instrument | 16 cycles per message | 13.00 | top_throughput_1inst |
+| Sweep | 4 cycles per fill | 4.00 | top_sweep_rate |
+| Sweep through icebergs | 4 cycles per fill | 4.00 | top_iceberg_sweep_rate |
+| Sequencer release at 17 and 33 inputs | 4 cycles per release | 2.83 and 2.93 | seq_release_rate_17, seq_release_rate_33 |
+| Ingress session stage | 2 cycles per message | 2.00 | ingress_rate |
+
+Timing at 533 MHz has not been measured on the engine: no `make synth` or
+`make pnr` run has been made yet.
+
+## Running the checks
+
+The CI command is:
+
+```
+make lint test elab
+```
+
+`make lint` runs Verilator -Wall and slang on the four named builds,
+`make test` runs every test listed in dv/tests/*.list on fixed seeds and ends
+with the line `N passed, N failed`, and `make elab` reads each build with Yosys
+and fails on a latch, a combinational loop, or an undriven or multiply driven
+net. `.ci/run` installs what is missing and runs the same command.
+
+Outside CI: `make model` runs the two Murphi protocol models (needs rumur),
+`make formal` the four SymbiYosys proofs, `make mutants` the mutant table,
+`make coverage` the coverage report, and `make synth` and `make pnr` the
+OpenROAD flow (configuration in syn/, constraints in
+syn/crl_constraints.sdc; pnr takes the small corner build).
+
+## Known issues
+
+- The matching core runs one message at a time instead of the slotted op
+  pipeline of the architecture, so single-op messages on 8 instruments take
+  10 cycles each against a target of 4 (top_throughput_8inst,
+  top_throughput_8inst_default: known failing). It also breaks the rule
+  against a one-request-at-a-time state machine where throughput is
+  specified.
+- The auction uncross and the indicative price are not driven by the matching
+  core. crl_auction is built and unit tested (auction_gap_price) but unused,
+  so a move from Call to Continuous leaves a crossed book and indicative feed
+  events carry zeros (top_auction_uncross: known failing).
+- Self-trade prevention does not apply to a modified order, because the order
+  row does not keep the self-trade mode.
+- Replay has been run in the journal's unit tests only, not at the top level.
+- Timing has not been closed or measured: `make synth` and `make pnr` have not
+  been run on the engine. Stages in the matching core (fill arithmetic on RAM
+  outputs), the report's reject arbitration and the APB read path are timing
+  risks.
+- Coverage, formal and mutants are not yet part of CI.
+- Counters are kept per event kind, not per port and reason.
