@@ -353,14 +353,14 @@ module crl_match #(
   assign named_row    = order_rdata_i;
   assign named_leaves = named_row.visible + named_row.hidden;
 
+  // A row of another instrument is reported as unknown before the generation
+  // is compared, because that instrument's ops are not ordered with this one.
   always_comb begin
     named_reason = RsnNone;
-    if (!target_in_range || !named_row.in_use) begin
+    if (!target_in_range || !named_row.in_use || named_row.instrument != msg_q.instrument) begin
       named_reason = RsnUnknownOrder;
     end else if (named_row.generation != 16'(msg_q.order_id[OrderIdW-1:IdSlotBits])) begin
       named_reason = RsnStaleOrder;
-    end else if (named_row.instrument != msg_q.instrument) begin
-      named_reason = RsnWrongInstrument;
     end else if (named_row.session != msg_q.session) begin
       named_reason = RsnForeignOrder;
     end

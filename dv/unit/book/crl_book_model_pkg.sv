@@ -543,9 +543,10 @@ package crl_book_model_pkg;
 
       slot   = slot_of(msg.order_id);
       reason = RsnNone;
+      // An order of another instrument is unknown to this one
       if (slot >= num_orders || !orders.exists(slot)) reason = RsnUnknownOrder;
+      else if (orders[slot].inst != msg.instrument) reason = RsnUnknownOrder;
       else if (gen_of(orders[slot].id) != gen_of(msg.order_id)) reason = RsnStaleOrder;
-      else if (orders[slot].inst != msg.instrument) reason = RsnWrongInstrument;
       else if (orders[slot].session != msg.session) reason = RsnForeignOrder;
       if (reason != RsnNone) begin
         results.push_back(reject(msg, reason, 1'b0));

@@ -727,6 +727,7 @@ module tb_crl_book #(
       int unsigned tick;
       int unsigned quantity;
       order_s      target;
+      int unsigned other;
 
       inst     = $urandom_range(NumTestInstruments - 1);
       session  = $urandom_range(NumTestSessions - 1);
@@ -796,11 +797,22 @@ module tb_crl_book #(
           release_message(named(BkModify, inst, target.session, target.id, new_tick, new_quantity));
         end
       end else if (choice < 95) begin
-        // A slot field beyond the pool, or a live order of this instrument
-        // under another generation. A slot that another instrument may be
-        // changing is never named, because the outcome then depends on issue
-        // timing.
-        if ($urandom_range(1) && Cfg.NumOrders < (1 << IdSlotBits)) begin
+        // A slot field beyond the pool, a live order of this instrument under
+        // another generation, or a live order of another instrument
+        if (NumTestInstruments > 1 && $urandom_range(2) == 0) begin
+          other = (inst + 1 + $urandom_range(NumTestInstruments - 2)) % NumTestInstruments;
+          if (model.live_count(
+                  other
+              ) != 0 && model.pick_live(
+                  other, $urandom_range(model.live_count(other) - 1), target
+              )) begin
+            if ($urandom_range(1)) begin
+              release_message(named(BkCancel, inst, target.session, target.id));
+            end else begin
+              release_message(named(BkModify, inst, target.session, target.id, tick, quantity));
+            end
+          end
+        end else if ($urandom_range(1) && Cfg.NumOrders < (1 << IdSlotBits)) begin
           release_message(named(
                           BkCancel,
                           inst,
@@ -932,7 +944,9 @@ module tb_crl_book #(
     void'(model.pick_live(0, 0, target));
     id = target.id;
     release_message(named(BkCancel, 1, 2, id));
-    expect_first(ResReject, RsnWrongInstrument, "cancel naming the wrong instrument");
+    expect_first(ResReject, RsnUnknownOrder, "cancel naming the wrong instrument");
+    release_message(named(BkModify, 1, 2, id + (1 << IdSlotBits), MidTick - 3, 5));
+    expect_first(ResReject, RsnUnknownOrder, "stale modify naming the wrong instrument");
     release_message(named(BkCancel, 0, 3, id));
     expect_first(ResReject, RsnForeignOrder, "cancel of another session's order");
     release_message(named(BkCancel, 0, 2, id + (1 << IdSlotBits)));
@@ -993,7 +1007,6 @@ module tb_crl_book #(
     release_message(named(BkModify, 2, 1, first.id, MidTick, 10));
     expect_first(ResReject, RsnPostOnlyCross, "post-only modify across the book");
     release_message(new_order(2, 2, SideSell, MidTick - 2, 10));
-    if (last_expected.size() != 0);
     wait_idle();
   endtask
 
