@@ -521,6 +521,14 @@ module crl_match #(
     endcase
   end
 
+  // A decrement that uses up the aggressor keeps its remaining quantity in
+  // the context, and the next op cancels that amount so the aggressor still
+  // gets a final report.
+  logic stp_spent;
+
+  assign stp_spent = (stp_action_q == StpActRemove || stp_action_q == StpActReduce) &&
+                     op_remaining == '0;
+
   crl_match_fill #(
       .Cfg(Cfg)
   ) u_fill (
@@ -962,14 +970,12 @@ module crl_match #(
           result_d.reason               = RsnSelfTrade;
           result_d.price                = head_q.price;
           result_d.flags.refill         = 1'b0;
-          result_d.flags.aggressor_done = op_remaining == '0;
-          result_d.flags.last           = op_remaining == '0;
-          result_d.free_contra          = op_remaining == '0;
+          result_d.flags.aggressor_done = 1'b0;
+          result_d.flags.last           = 1'b0;
+          result_d.free_contra          = 1'b0;
+          result_d.contra_id            = '0;
+          result_d.contra_session       = '0;
           result_d.contra_leaves        = '0;
-          if (op_remaining != '0) begin
-            result_d.contra_id      = '0;
-            result_d.contra_session = '0;
-          end
           if (stp_action_q == StpActReduce) begin
             result_d.quantity = ctx_q.remaining;
             result_d.leaves   = reduce_left;
@@ -996,7 +1002,7 @@ module crl_match #(
         end
         if (ctx_q.remaining == '0) begin
           boundary = 1'b1;
-        end else if (stp_both_q) begin
+        end else if (stp_cancel_q) begin
           boundary    = 1'b1;
           boundary_op = OpRemainder;
         end else if (!level_empty_q || level_loaded_q) begin
@@ -1590,11 +1596,13 @@ module crl_match #(
       end
 
       StFill2: begin
-        ctx_q.remaining <= op_remaining;
+        if (!stp_spent) begin
+          ctx_q.remaining <= op_remaining;
+        end
         if (stp_action_q == StpActNone) begin
           ctx_q.filled <= ctx_q.filled + fill_qty_q;
         end
-        if (stp_both_q) begin
+        if (stp_both_q || stp_spent) begin
           stp_cancel_q               <= 1'b1;
           ctx_q.flags[FlagStpCancel] <= 1'b1;
         end

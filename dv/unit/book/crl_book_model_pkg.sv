@@ -218,10 +218,15 @@ package crl_book_model_pkg;
         key  = level_key(agg.inst, opp_side, opp_tick);
         slot = levels[key][0];
 
-        // Self-trade prevention against the head order
+        // Self-trade prevention against the head order. The record on the
+        // resting order is never the last one. When a decrement uses up the
+        // aggressor, a self-trade cancel of the aggressor for the amount of
+        // that decrement follows it, so the aggressor gets a final report.
         if (en_stp && stp_mode != StpNone && agg.group != 0 && orders[slot].group == agg.group) begin
           int unsigned leaves;
-          leaves = orders[slot].visible + orders[slot].hidden;
+          int unsigned offered;
+          leaves  = orders[slot].visible + orders[slot].hidden;
+          offered = remaining;
           if (stp_mode == StpCancelAggressor) begin
             self_cancel_aggressor(agg, remaining, results);
             return;
@@ -254,15 +259,11 @@ package crl_book_model_pkg;
             release_slot(orders[slot].id);
             orders.delete(slot);
           end
-          if (remaining == 0) begin
-            result.contra_id            = agg.id;
-            result.contra_session       = agg.session;
-            result.flags.aggressor_done = 1'b1;
-            result.flags.last           = 1'b1;
-            result.free_contra          = 1'b1;
-            release_slot(agg.id);
-          end
           results.push_back(result);
+          if (remaining == 0) begin
+            self_cancel_aggressor(agg, offered, results);
+            return;
+          end
           if (stp_mode == StpCancelBoth) begin
             self_cancel_aggressor(agg, remaining, results);
             return;

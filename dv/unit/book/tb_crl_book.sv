@@ -1092,6 +1092,39 @@ module tb_crl_book #(
     end
   endtask
 
+  // Decrement against a resting order of the same group, smaller then equal:
+  // the resting order is reduced or cancelled, and the aggressor still gets a
+  // self-trade cancel for the decremented amount as its final report
+  task automatic test_stp_decrement();
+    crl_book_msg_t msg;
+    order_s        resting;
+    int unsigned   sizes   [2] = '{4, 10};
+
+    foreach (sizes[index]) begin
+      release_message(new_order(0, 0, SideSell, MidTick, 10));
+      wait_idle();
+      void'(model.pick_live(0, 0, resting));
+      msg          = new_order(0, 1, SideBuy, MidTick + 1, sizes[index]);
+      msg.stp_mode = StpDecrement;
+      release_message(msg);
+      if (last_expected.size() != 2 ||
+          last_expected[0].kind != ((sizes[index] < 10) ? ResReduce : ResCancel) ||
+          last_expected[0].reason != RsnSelfTrade || last_expected[0].order_id != resting.id ||
+          last_expected[0].flags.last || last_expected[0].free_contra ||
+          last_expected[1].kind != ResCancel || last_expected[1].reason != RsnSelfTrade ||
+          last_expected[1].order_id == resting.id || last_expected[1].order_session != 1 ||
+          last_expected[1].quantity != sizes[index] || last_expected[1].flags.was_resting ||
+          last_expected[1].pool_op != PoolFree || !last_expected[1].flags.last) begin
+        $error("decrement of %0d: model does not end with the aggressor's self-trade cancel",
+               sizes[index]);
+        errors++;
+      end
+      wait_idle();
+      release_message(mass_inst_msg(0, 0, 1'b1));
+      wait_idle();
+    end
+  endtask
+
   // A halt sequenced between two messages on one instrument
   task automatic test_halt();
     order_s resting;
@@ -1138,18 +1171,19 @@ module tb_crl_book #(
     stp_random = test_name == "random";
     open_instruments();
     unique case (test_name)
-      "random":   random_traffic(messages);
-      "sweep":    test_sweep();
-      "interval": test_interval();
-      "named":    test_named();
-      "stale":    test_stale();
-      "modify":   test_modify();
-      "exhaust":  test_exhaust();
-      "halt":     test_halt();
-      "fok":      test_fok_exact();
-      "stp":      test_stp_sweep();
-      "fok_own":  test_fok_own_group();
-      default:    $fatal(1, "unknown test %s", test_name);
+      "random":        random_traffic(messages);
+      "sweep":         test_sweep();
+      "interval":      test_interval();
+      "named":         test_named();
+      "stale":         test_stale();
+      "modify":        test_modify();
+      "exhaust":       test_exhaust();
+      "halt":          test_halt();
+      "fok":           test_fok_exact();
+      "stp":           test_stp_sweep();
+      "fok_own":       test_fok_own_group();
+      "stp_decrement": test_stp_decrement();
+      default:         $fatal(1, "unknown test %s", test_name);
     endcase
     wait_idle();
 
