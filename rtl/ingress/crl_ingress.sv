@@ -99,6 +99,7 @@ module crl_ingress #(
   crl_body_session_t                             retire_define;
   logic                                          retire_is_define;
   logic                                          retire_is_replay;
+  logic                                          retire_is_down;
   op_t                                           retire_op;
   logic                                          retire_push;
   logic                                          retire_room;
@@ -118,11 +119,25 @@ module crl_ingress #(
                              retire_i.frame.header.msg_type == MsgMassCancel) &&
                             retire_i.frame.header.session_seq != '0 &&
                             32'(retire_i.frame.header.session) < Cfg.NumSessions;
-  assign retire_push = retire_valid_i & retire_i.first & (retire_is_define | retire_is_replay);
+
+  // Only a disconnect generates a mass cancel with session_seq 0, and the
+  // session was disabled at ingress when it did.
+  assign retire_is_down = settings_i.replay_mode &&
+                          retire_i.frame.header.msg_type == MsgMassCancel &&
+                          retire_i.frame.header.session_seq == '0 &&
+                          32'(retire_i.frame.header.session) < Cfg.NumSessions;
+  assign retire_push = retire_valid_i & retire_i.first &
+                       (retire_is_define | retire_is_replay | retire_is_down);
 
   always_comb begin
     retire_op = '0;
-    retire_op.kind = retire_is_define ? OpDefine : OpReplaySeq;
+    if (retire_is_define) begin
+      retire_op.kind = OpDefine;
+    end else if (retire_is_down) begin
+      retire_op.kind = OpReplayDown;
+    end else begin
+      retire_op.kind = OpReplaySeq;
+    end
     retire_op.frame = retire_i.frame;
     retire_op.define = retire_define;
     retire_op.session = retire_is_define ? SessionW'(retire_define.session) :

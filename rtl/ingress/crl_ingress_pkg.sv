@@ -12,7 +12,8 @@ package crl_ingress_pkg;
     OpFrame,
     OpCod,
     OpDefine,
-    OpReplaySeq
+    OpReplaySeq,
+    OpReplayDown
   } op_kind_e;
 
   // One operation of the session stage

@@ -44,7 +44,7 @@ module crl_ingress_session #(
 
   function automatic logic needs_row(op_kind_e kind, logic [7:0] reason, logic [7:0] msg_type);
     case (kind)
-      OpCod, OpDefine, OpReplaySeq: return 1'b1;
+      OpCod, OpDefine, OpReplaySeq, OpReplayDown: return 1'b1;
       OpFrame: return reason == RsnNone && msg_type != MsgHeartbeat;
       default: return 1'b0;
     endcase
@@ -405,6 +405,9 @@ module crl_ingress_session #(
       end
       OpReplaySeq: begin
         new_row.expected = replay_next_q;
+      end
+      OpReplayDown: begin
+        new_row.enable = 1'b0;
       end
       default: ;
     endcase

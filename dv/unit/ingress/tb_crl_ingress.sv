@@ -883,6 +883,49 @@ module tb_crl_ingress #(
     wait_quiet();
   endtask
 
+  // A replayed mass cancel with session_seq 0 was made by a disconnect, so
+  // it takes its session down again. One session is defined again after.
+  task automatic test_replay_down();
+    crl_frame_t frame;
+    define_all();
+    settings.replay_mode = 1'b1;
+    repeat (4) @(negedge clk);
+    for (int unsigned session = 0; session < UsedSessions; session++) begin
+      logic [31:0] session_seq;
+      session_seq        = (session % 2 == 1) ? 32'd0 : 32'd20 + 32'(session);
+      frame              = make_frame(MsgMassCancel, session, session_seq, now_ns);
+      retire             = '0;
+      retire.frame       = frame;
+      retire.result.kind = ResMassDone;
+      retire.first       = 1'b1;
+      retire_valid       = 1'b1;
+      @(negedge clk);
+      retire_valid = 1'b0;
+      @(negedge clk);
+      if (session_seq == 0) begin
+        sessions[session].enable = 1'b0;
+      end else begin
+        sessions[session].expected = session_seq + 1;
+      end
+      next_seq[session] = sessions[session].expected;
+    end
+    define_session(1, 1 % NumPorts, 1'b1, 1'b0, 0, 0);
+    next_seq[1] = 32'd1;
+    settings.replay_mode = 1'b0;
+
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      for (int unsigned session = port; session < UsedSessions; session += NumPorts) begin
+        send_frame(port, make_frame(MsgNewOrder, session, next_seq[session], next_stamp(port)));
+        next_seq[session]++;
+      end
+    end
+    wait_quiet();
+    if (model_rejects == 0) begin
+      $error("replay_down: no frame met a disabled session");
+      errors++;
+    end
+  endtask
+
   // Definitions that the front rejected retire with ResReject and must
   // leave the session table as it was.
   task automatic test_define_reject();
@@ -1036,6 +1079,7 @@ module tb_crl_ingress #(
       "replay":        test_replay();
       "rate":          test_rate();
       "define_reject": test_define_reject();
+      "replay_down":   test_replay_down();
       "reset":         test_reset();
       default: begin
         $error("unknown test %s", test_name);
