@@ -1449,7 +1449,6 @@ module crl_match #(
   // Control registers
   // --------------------------------------------------------------------------
 
-
   assign ops_total = (ops_q == 2'd2) ? 2'd2 : ops_q + 2'(result_load);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -1491,17 +1490,219 @@ module crl_match #(
   end
 
   // --------------------------------------------------------------------------
-  // Working registers
+  // Op state
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      msg_q               <= '0;
+      agg_q               <= '0;
+      ctx_q               <= '0;
+      dyn_q               <= '0;
+      stp_cancel_q        <= 1'b0;
+      stp_action_q        <= StpActNone;
+      stp_both_q          <= 1'b0;
+      scan_first_q        <= 1'b0;
+      band_active_q       <= 1'b0;
+      band_reject_q       <= 1'b0;
+      blocked_q           <= 1'b0;
+      crossing_q          <= 1'b0;
+      level_empty_q       <= 1'b0;
+      level_loaded_q      <= 1'b0;
+      ffs_found_q         <= 1'b0;
+      unlink_mode_q       <= UnlinkCancel;
+      walk_instrument_q   <= 1'b0;
+      walk_side_q         <= SideBuy;
+      walk_first_q        <= 1'b0;
+      walk_level_loaded_q <= 1'b0;
+      walk_next_valid_q   <= 1'b0;
+      walk_next_q         <= '0;
+      walk_left_q         <= '0;
+      walk_tick_q         <= '0;
+    end else begin
+      if (result_load) begin
+        ctx_q.phase <= PhMatch;
+        if (result_d.kind == ResStep && boundary_op != OpCross) begin
+          ctx_q.phase <= PhScan;
+        end
+      end
+
+      if (ffs_valid_i) begin
+        ffs_found_q <= ffs_found_i;
+      end
+
+      unique case (state_q)
+        StIdle: begin
+          if (issue_take) begin
+            msg_q <= issue_i.msg;
+            agg_q <= new_agg;
+            if (issue_i.resume) begin
+              ctx_q <= issue_i.ctx;
+            end else begin
+              ctx_q           <= '0;
+              ctx_q.phase     <= PhStart;
+              ctx_q.remaining <= issue_i.msg.quantity;
+            end
+            walk_instrument_q   <= issue_i.msg.kind == BkMassInstrument;
+            stp_cancel_q        <= issue_i.resume && issue_i.ctx.flags[FlagStpCancel];
+            scan_first_q        <= !issue_i.resume;
+            walk_side_q         <= SideBuy;
+            walk_first_q        <= 1'b1;
+            walk_level_loaded_q <= 1'b0;
+          end
+        end
+
+        StTarget1: begin
+          dyn_q <= dyn_read_data_i;
+          if (msg_q.kind == BkModify) begin
+            agg_q <= modify_agg;
+          end
+          if (msg_q.kind == BkCancel) begin
+            unlink_mode_q <= UnlinkCancel;
+          end else if (msg_q.tick == named_row.tick && msg_q.quantity <= named_leaves) begin
+            unlink_mode_q <= UnlinkReduce;
+          end else begin
+            unlink_mode_q <= UnlinkMove;
+          end
+        end
+
+        StFetch1: begin
+          dyn_q         <= dyn_read_data_i;
+          band_active_q <= band_active;
+          band_reject_q <= band_reject;
+        end
+
+        StFetch3: begin
+          blocked_q  <= ffs_have_found && !crosses(agg_q.side, ffs_have_tick, limit_q);
+          crossing_q <= crossing_now;
+        end
+
+        StFill1: begin
+          stp_action_q <= stp_action;
+          stp_both_q   <= stp_hit && agg_q.stp_mode == StpCancelBoth;
+          if (stp_action == StpActAggressor) begin
+            stp_cancel_q <= 1'b1;
+          end
+        end
+
+        StFill2: begin
+          if (!stp_spent) begin
+            ctx_q.remaining <= op_remaining;
+          end
+          if (stp_action_q == StpActNone) begin
+            ctx_q.filled <= ctx_q.filled + fill_qty_q;
+          end
+          if (stp_both_q || stp_spent) begin
+            stp_cancel_q               <= 1'b1;
+            ctx_q.flags[FlagStpCancel] <= 1'b1;
+          end
+          level_empty_q  <= fill_level_empty;
+          level_loaded_q <= level_read_next;
+          if (fill_level_empty && ffs_valid_i) begin
+            blocked_q <= ffs_found_i && !crosses(agg_q.side, ffs_index_i, limit_q);
+          end
+        end
+
+        StLevelWait: begin
+          blocked_q <= ffs_have_found && !crosses(agg_q.side, ffs_have_tick, limit_q);
+        end
+
+        StUnlink2: begin
+          if (unlink_mode_q == UnlinkMass) begin
+            ctx_q.count <= ctx_q.count + 1'b1;
+          end
+        end
+
+        StUnlink3: begin
+          if (unlink_mode_q == UnlinkMass) begin
+            ctx_q.cursor_slot <= walk_next_q;
+            walk_left_q       <= walk_left_q - 16'd1;
+          end
+        end
+
+        StWalkHeadData: begin
+          ctx_q.cursor_slot <= session_head_i;
+        end
+
+        StScanLevel: begin
+          scan_first_q <= 1'b0;
+          if (ffs_have) begin
+            ctx_q.cursor_tick <= ffs_have_tick;
+          end
+        end
+
+        StScanData: begin
+          ctx_q.scan_sum    <= scan_level_sum;
+          ctx_q.cursor_slot <= level_rdata_i.head;
+          ctx_q.count       <= 32'(level_rdata_i.count);
+          ctx_q.filled      <= '0;
+          if (scan_by_order) begin
+            ctx_q.flags[FlagScanQueue] <= 1'b1;
+            ctx_q.scan_sum             <= ctx_q.scan_sum;
+          end
+        end
+
+        StScanOrder1: begin
+          ctx_q.scan_sum    <= scan_order_sum;
+          ctx_q.filled      <= scan_pending;
+          ctx_q.cursor_slot <= next_rdata_i;
+          ctx_q.count       <= ctx_q.count - 32'd1;
+          if (scan_level_end) begin
+            ctx_q.flags[FlagScanQueue] <= 1'b0;
+          end
+          if (scan_own_stop) begin
+            ctx_q.flags[FlagScanStop] <= 1'b1;
+          end
+        end
+
+        StInstLevel: begin
+          if (ffs_have) begin
+            walk_tick_q         <= ffs_have_tick;
+            walk_first_q        <= 1'b0;
+            walk_level_loaded_q <= 1'b0;
+            if (!ffs_have_found) begin
+              walk_side_q  <= SideSell;
+              walk_first_q <= 1'b1;
+            end
+          end
+        end
+
+        StInstOrder0: begin
+          if (!walk_level_loaded_q) begin
+            ctx_q.cursor_slot   <= level_rdata_i.head;
+            walk_left_q         <= level_rdata_i.count;
+            walk_level_loaded_q <= 1'b1;
+          end
+        end
+
+        StInstOrder1: begin
+          walk_next_q   <= next_rdata_i;
+          unlink_mode_q <= UnlinkMass;
+          if (!(walk_all_sessions || order_rdata_i.session == msg_q.session)) begin
+            ctx_q.cursor_slot <= next_rdata_i;
+            walk_left_q       <= walk_left_q - 16'd1;
+          end
+        end
+
+        StWalk1: begin
+          walk_next_valid_q <= session_next_valid_i;
+          walk_next_q       <= session_next_i;
+          unlink_mode_q     <= UnlinkMass;
+        end
+
+        default: ;
+      endcase
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Datapath registers
   // --------------------------------------------------------------------------
 
   always_ff @(posedge clk_i) begin
     if (result_load) begin
       result_q.rob_index <= msg_q.rob_index;
       result_q.result    <= result_d;
-      ctx_q.phase        <= PhMatch;
-      if (result_d.kind == ResStep && boundary_op != OpCross) begin
-        ctx_q.phase <= PhScan;
-      end
     end
 
     if (finish_load) begin
@@ -1511,52 +1712,17 @@ module crl_match #(
     end
 
     if (ffs_valid_i) begin
-      ffs_found_q <= ffs_found_i;
-      ffs_tick_q  <= ffs_index_i;
+      ffs_tick_q <= ffs_index_i;
     end
 
     unique case (state_q)
-      StIdle: begin
-        if (issue_take) begin
-          msg_q <= issue_i.msg;
-          agg_q <= new_agg;
-          if (issue_i.resume) begin
-            ctx_q <= issue_i.ctx;
-          end else begin
-            ctx_q           <= '0;
-            ctx_q.phase     <= PhStart;
-            ctx_q.remaining <= issue_i.msg.quantity;
-          end
-          walk_instrument_q   <= issue_i.msg.kind == BkMassInstrument;
-          stp_cancel_q        <= issue_i.resume && issue_i.ctx.flags[FlagStpCancel];
-          scan_first_q        <= !issue_i.resume;
-          walk_side_q         <= SideBuy;
-          walk_first_q        <= 1'b1;
-          walk_level_loaded_q <= 1'b0;
-        end
-      end
-
       StTarget1: begin
         target_q <= named_row;
-        dyn_q    <= dyn_read_data_i;
-        if (msg_q.kind == BkModify) begin
-          agg_q <= modify_agg;
-        end
-        if (msg_q.kind == BkCancel) begin
-          unlink_mode_q <= UnlinkCancel;
-        end else if (msg_q.tick == named_row.tick && msg_q.quantity <= named_leaves) begin
-          unlink_mode_q <= UnlinkReduce;
-        end else begin
-          unlink_mode_q <= UnlinkMove;
-        end
       end
 
       StFetch1: begin
-        dyn_q         <= dyn_read_data_i;
-        opp_bits_q    <= bitmap_read_data_i;
-        band_active_q <= band_active;
-        band_reject_q <= band_reject;
-        limit_q       <= agg_q.market ? market_limit : agg_q.tick;
+        opp_bits_q <= bitmap_read_data_i;
+        limit_q    <= agg_q.market ? market_limit : agg_q.tick;
       end
 
       StFetch2: begin
@@ -1564,9 +1730,7 @@ module crl_match #(
       end
 
       StFetch3: begin
-        blocked_q   <= ffs_have_found && !crosses(agg_q.side, ffs_have_tick, limit_q);
         best_tick_q <= ffs_have_tick;
-        crossing_q  <= crossing_now;
         cur_tick_q  <= ffs_have_tick;
       end
 
@@ -1580,34 +1744,17 @@ module crl_match #(
       end
 
       StFill1: begin
-        head_q       <= order_rdata_i;
-        next_slot_q  <= next_rdata_i;
-        fill_qty_q   <= min_qty(ctx_q.remaining, order_rdata_i.visible);
-        stp_action_q <= stp_action;
-        stp_both_q   <= stp_hit && agg_q.stp_mode == StpCancelBoth;
+        head_q      <= order_rdata_i;
+        next_slot_q <= next_rdata_i;
+        fill_qty_q  <= min_qty(ctx_q.remaining, order_rdata_i.visible);
         if (stp_action == StpActRemove) begin
           fill_qty_q <= order_rdata_i.visible;
         end else if (stp_action == StpActReduce) begin
           fill_qty_q <= '0;
         end
-        if (stp_action == StpActAggressor) begin
-          stp_cancel_q <= 1'b1;
-        end
       end
 
       StFill2: begin
-        if (!stp_spent) begin
-          ctx_q.remaining <= op_remaining;
-        end
-        if (stp_action_q == StpActNone) begin
-          ctx_q.filled <= ctx_q.filled + fill_qty_q;
-        end
-        if (stp_both_q || stp_spent) begin
-          stp_cancel_q               <= 1'b1;
-          ctx_q.flags[FlagStpCancel] <= 1'b1;
-        end
-        level_empty_q  <= fill_level_empty;
-        level_loaded_q <= level_read_next;
         if (stp_action_q == StpActReduce) begin
           level_q <= stp_level;
         end else if (fill_level_empty) begin
@@ -1618,9 +1765,6 @@ module crl_match #(
         end
         if (level_read_next) begin
           cur_tick_q <= ffs_index_i;
-        end
-        if (fill_level_empty && ffs_valid_i) begin
-          blocked_q <= ffs_found_i && !crosses(agg_q.side, ffs_index_i, limit_q);
         end
       end
 
@@ -1633,7 +1777,6 @@ module crl_match #(
 
       StLevelWait: begin
         cur_tick_q <= ffs_have_tick;
-        blocked_q  <= ffs_have_found && !crosses(agg_q.side, ffs_have_tick, limit_q);
       end
 
       StLevelData: begin
@@ -1656,92 +1799,18 @@ module crl_match #(
         if (unlink_mode_q != UnlinkReduce && unlink_empties) begin
           own_bits_q <= own_bits_q & ~tick_bit(target_q.tick);
         end
-        if (unlink_mode_q == UnlinkMass) begin
-          ctx_q.count <= ctx_q.count + 1'b1;
-        end
-      end
-
-      StUnlink3: begin
-        if (unlink_mode_q == UnlinkMass) begin
-          ctx_q.cursor_slot <= walk_next_q;
-          walk_left_q       <= walk_left_q - 16'd1;
-        end
-      end
-
-      StWalkHeadData: begin
-        ctx_q.cursor_slot <= session_head_i;
       end
 
       StInstBits: begin
         own_bits_q <= bitmap_read_data_i;
       end
 
-      StScanLevel: begin
-        scan_first_q <= 1'b0;
-        if (ffs_have) begin
-          ctx_q.cursor_tick <= ffs_have_tick;
-        end
-      end
-
-      StScanData: begin
-        ctx_q.scan_sum    <= scan_level_sum;
-        ctx_q.cursor_slot <= level_rdata_i.head;
-        ctx_q.count       <= 32'(level_rdata_i.count);
-        ctx_q.filled      <= '0;
-        if (scan_by_order) begin
-          ctx_q.flags[FlagScanQueue] <= 1'b1;
-          ctx_q.scan_sum             <= ctx_q.scan_sum;
-        end
-      end
-
-      StScanOrder1: begin
-        ctx_q.scan_sum    <= scan_order_sum;
-        ctx_q.filled      <= scan_pending;
-        ctx_q.cursor_slot <= next_rdata_i;
-        ctx_q.count       <= ctx_q.count - 32'd1;
-        if (scan_level_end) begin
-          ctx_q.flags[FlagScanQueue] <= 1'b0;
-        end
-        if (scan_own_stop) begin
-          ctx_q.flags[FlagScanStop] <= 1'b1;
-        end
-      end
-
-      StInstLevel: begin
-        if (ffs_have) begin
-          walk_tick_q         <= ffs_have_tick;
-          walk_first_q        <= 1'b0;
-          walk_level_loaded_q <= 1'b0;
-          if (!ffs_have_found) begin
-            walk_side_q  <= SideSell;
-            walk_first_q <= 1'b1;
-          end
-        end
-      end
-
-      StInstOrder0: begin
-        if (!walk_level_loaded_q) begin
-          ctx_q.cursor_slot   <= level_rdata_i.head;
-          walk_left_q         <= level_rdata_i.count;
-          walk_level_loaded_q <= 1'b1;
-        end
-      end
-
       StInstOrder1: begin
-        target_q      <= order_rdata_i;
-        walk_next_q   <= next_rdata_i;
-        unlink_mode_q <= UnlinkMass;
-        if (!(walk_all_sessions || order_rdata_i.session == msg_q.session)) begin
-          ctx_q.cursor_slot <= next_rdata_i;
-          walk_left_q       <= walk_left_q - 16'd1;
-        end
+        target_q <= order_rdata_i;
       end
 
       StWalk1: begin
-        target_q          <= order_rdata_i;
-        walk_next_valid_q <= session_next_valid_i;
-        walk_next_q       <= session_next_i;
-        unlink_mode_q     <= UnlinkMass;
+        target_q <= order_rdata_i;
       end
 
       default: ;
