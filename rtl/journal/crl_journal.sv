@@ -242,4 +242,16 @@ module crl_journal #(
     events_o.replay_mismatch = replay_mismatch;
   end
 
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_retire_valid_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    retire_valid_o && !retire_ready_i |=> retire_valid_o && $stable(
+      retire_o
+  ));
+`endif
+
 endmodule
