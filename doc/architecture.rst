@@ -154,6 +154,14 @@ timestamp enters the port queue behind every frame the session sent before.
 Ingress rejects are returned to the port through the formatter's port
 arbiter and are neither sequenced nor journaled.
 
+Each port has at most two messages in the session stage at a time. One port
+alone therefore reaches about one frame per 3.5 cycles, and the rate of one
+message per 2 cycles needs two active ports. Ingress rejects wait in a
+reject queue of four entries. When the formatter stops taking them, the
+queue fills and the session stage stops for every port. Every access to a
+session's table row refills its token bucket, which gives the same result
+as refilling only at the throttle check.
+
 4.2 Fair Sequencer
 ------------------
 
@@ -176,7 +184,8 @@ rank rotates with the timestamp over all NumPorts + 1 inputs. The base
 input is the timestamp folded into [0, NumPorts] and the rank of input p is
 (p - base) modulo NumPorts + 1, lower first. Any node can therefore resolve a
 tie from the two timestamps alone, and the rank used is journaled with the
-input.
+input. The base is taken from the low PortW bits of the timestamp (6 bits)
+and folded by a table built at elaboration.
 
 The rule is built as a pipelined merge tree of two-input nodes. Each node
 holds a one-entry buffer and makes one comparison per cycle. It forwards the
@@ -192,11 +201,18 @@ Release at the root assigns the global sequence number (1 after reset) and a
 reorder buffer index, and stalls when MaxInFlight messages are between
 release and retire. The root sustains one release per 4 cycles at 33 inputs.
 
+The bounds are registered, so they lag a few cycles per tree level, and the
+control port's watermark trails ``time_i`` by 3 cycles. The idle bound is
+held monotonic, so a larger skew window written at run time takes effect
+gradually as ``time_i`` advances. While replay mode is on the tree is held,
+and admin frames on the control port wait until replay ends.
+
 4.3 Front Pipeline
 ------------------
 
 The front pipeline (``crl_risk`` with the static half of ``crl_instrument``)
-takes one message per cycle at a fixed latency of about 10 cycles. It
+takes one message per cycle at a fixed latency of 12 cycles from accept to
+the reorder buffer and dispatcher writes, two more than the plan allowed. It
 decodes the frame and converts the price to a tick index, which must be an
 exact multiple of the tick size inside [0, NumTicks) above the instrument's
 ladder base. It checks the lot multiple, the quantity limits, the session's
@@ -211,13 +227,17 @@ Every new order that passes takes its order slot here, in sequence order.
 Fresh slots come from a high-water counter until it reaches NumOrders, and
 returned slots come from the free FIFO after that. The sequence of slots
 handed out is therefore fixed by the sequenced stream. When neither has a
-slot, the order waits until it is the reorder buffer head and is then
-rejected for an empty pool if there is still none.
+slot, the order waits until it is the reorder buffer head and then 16
+cycles more, because the pool returns a freed slot within 8 to 10 cycles of
+its retire beat. If there is still none, it is rejected with
+``RsnPoolEmpty``.
 
 An admin message that changes instrument, session or global settings is a
 config barrier. It completes in the front and takes effect at retire, and
 the front holds every younger message until it has retired, because the
-front reads those settings ahead of dispatch.
+front reads those settings ahead of dispatch. Every unit that keeps a copy
+of a definition applies it from the retire stream, and only when the
+beat's result is ``ResAdminAck``.
 
 4.4 Dispatch and Hazards
 ------------------------
@@ -229,7 +249,8 @@ message on the same instrument is waiting, issued or parked. The scoreboard
 holds the instruments that are issued or parked and is released when the
 message's last op has written. A trading state change therefore takes effect
 exactly at its sequence point, and a halt sequenced between two messages on
-one instrument splits them. One message issues per 4-cycle slot.
+one instrument splits them. One message issues per 4-cycle slot at most,
+and insert to issue takes 3 cycles.
 
 Barriers are every mass cancel and every session, instrument or global
 definition change. A barrier issues only as the reorder buffer head with the
@@ -238,7 +259,8 @@ book pipeline idle, and nothing younger issues until it finishes.
 A message that is not the reorder buffer head runs at most two ops. It then
 parks in its window entry with its context (remaining quantity, cursor,
 progress flags and auction sums), keeps its instrument busy and resumes as
-soon as it becomes the head. A parked head resumes ahead of any new issue.
+soon as it becomes the head. Its resume goes ahead of any new issue, and it
+reads the instrument state and the book again when it resumes.
 The rule bounds the result records that a younger message holds to the two
 slots of its reorder buffer entry. Without it, a long sweep behind the head
 has nowhere to put its third result (section 11.3).
@@ -246,12 +268,22 @@ has nowhere to put its third result (section 11.3).
 4.5 Book Pipeline
 -----------------
 
-The book pipeline issues at most one op per 4-cycle slot. An op is one step
-of a message. It reads the instrument's trading state and reference price,
-touches at most one resting order and one level entry, and emits exactly one
-result. The op kinds are place, fill, cancel, unlink, reduce, pre-scan step,
-auction step and reject. ``crl_match`` drives ``crl_order_pool``,
-``crl_ladder`` and ``crl_auction``, which have no other client during an op.
+The matching core (``crl_match``) runs one message at a time. A state
+machine steps through the message's ops and takes the next message from the
+dispatcher only when the current one has finished or parked. An op is one
+step of a message. It reads the instrument's trading state and reference
+price, touches at most one resting order and one level entry, and emits
+exactly one result. The op kinds are place, fill, cancel, unlink, reduce,
+pre-scan step and reject. ``crl_match`` drives ``crl_order_pool`` and
+``crl_ladder``, which have no other client during an op.
+
+A message starts with a prologue of about 5 cycles. Each fill of a sweep
+then takes 4 cycles, and every other op takes 4 to 6 cycles. Because the ops
+of different instruments never overlap, interleaving does not raise the
+rate. The single-instrument target is met, but the eight-instrument target
+of one message per 4 cycles is missed (section 6). The slotted pipeline of
+the plan, which overlaps the ops of different instruments in 4-cycle slots,
+is not built.
 
 Four rules hold for every op:
 
@@ -264,11 +296,22 @@ Four rules hold for every op:
    A session mass cancel reads the session list only as a barrier.
 4. From an op's first read of instrument state to its last write takes at
    most 12 cycles, so one instrument takes a single-op message every 16
-   cycles.
+   cycles. The built core stays at or under 9 cycles.
 
-The order data holds the order's instrument. Every op on a named order checks
-that the slot is in use and that its generation, instrument and session
-match before any write.
+The order data holds the order's instrument. A cancel or modify checks the
+named order before any write, in the order below:
+
+1. The slot is below NumOrders, and the row is in use on the message's own
+   instrument. Otherwise the result is ``RsnUnknownOrder``.
+2. The generation matches. Otherwise the result is ``RsnStaleOrder``.
+3. The session matches. Otherwise the result is ``RsnForeignOrder``.
+
+A row on another instrument can change under ops that run unordered with the
+message, so its contents are never compared. A row in use on the message's
+own instrument is changed only by that instrument's ops, which run in
+sequence order, so the outcome depends on the sequenced stream alone.
+``RsnWrongInstrument`` is not produced and stays reserved in the reason code
+table.
 
 A modify that keeps the price and does not increase the quantity is one
 reduce op and keeps priority. A modify that changes the price or increases
@@ -302,19 +345,21 @@ Price bands are checked at the first op against the reference price
 captured then. A market order stops at the band edge and its remainder is
 cancelled. Fills are at the resting order's price, except in an uncross.
 
-The auction unit finds the uncross price. The candidates are every occupied
-level in the crossed range and every gap between two adjacent occupied
-levels, because volume and imbalance are constant across a gap and a gap is
-one candidate range. The winner has the greatest executed volume, then the
-least imbalance, then the tick nearest the reference price among all winning
-ranges. On equal distance the lower tick wins. The scan is made of
-auction-step ops that each read at most four level entries and carry their
-running sums in the message context, so it obeys the op rules and parks like
-any other multi-op message. Indicative price and volume are recomputed by a
-sequenced indicative message that control issues at a programmable interval
-for each instrument in call whose book has changed. The uncross runs in the
-message that takes the instrument out of call, as auction-step ops followed
-by fill ops at the uncross price.
+The auction unit (``crl_auction``) finds the uncross price. The
+candidates are every occupied level in the crossed range and every gap
+between two adjacent occupied levels, because volume and imbalance are
+constant across a gap and a gap is one candidate range. The winner has the
+greatest executed volume, then the least imbalance, then the tick nearest
+the reference price among all winning ranges. On equal distance the lower
+tick wins. The evaluator has three stages and takes one step per cycle. In
+the plan, the scan is made of auction-step ops that each read at most four
+level entries, indicative values come from a sequenced indicative message
+that control issues for each changed instrument in call, and the uncross
+runs in the message that takes the instrument out of call.
+
+The matching core does not drive the evaluator yet. A trading state change
+out of call sets the new state without an uncross, and an indicative message
+computes no price or volume. The evaluator is tested at unit level only.
 
 4.6 Reorder Buffer and Outputs
 ------------------------------
@@ -325,6 +370,13 @@ head issues a further op only while the pass-through path has at least four
 free places, which covers every op it can have in flight (section 11.3).
 Retire hands each input record and its results to the journal writer and to
 the formatter, each behind its own FIFO, and stalls when either is full.
+
+The order pool takes its slot returns and session-list updates from the same
+retire stream. A retire beat with two pool tasks takes 7 cycles and a beat
+with one takes 4. The pool returns a freed slot to the free FIFO up to 8
+cycles after it accepts the beat, so a session mass cancel waits 8 cycles
+before it reads the head of the session list. Session-list reads have a
+fixed latency of one cycle.
 
 The formatter turns each result into execution reports for the sessions
 involved, each sent on the session's bound port, and into at most one feed
@@ -347,8 +399,8 @@ The journal is a ring in host memory. It holds 32-byte input records (the
 sequenced frame with its effective timestamp, late flag and port) and
 16-byte result records, one per op, in global sequence order. Header records
 carry the full sequence number and time. The writer issues INCR bursts of up
-to 16 beats that never cross 4 KB and keeps at least four writes
-outstanding. It publishes a commit pointer as write responses return and
+to 16 beats that never cross 4 KB, all with AXI ID 0, and keeps up to 8
+bursts outstanding. It publishes a commit pointer as write responses return and
 stalls when the ring is full against the host's read pointer. It keeps each
 burst's data until an OKAY response. An error response is retried up to a
 programmable limit. After that, the sequencer stops releasing, the data stays
@@ -417,7 +469,9 @@ output queues                          journal,
 
 The order data row holds in-use flag, generation, instrument, side, tick,
 price, visible, hidden and peak quantity, session, self-trade group and the
-session sequence number of the order.
+session sequence number of the order. The post-only flag is kept in bit 31
+of the session sequence number field. The row does not hold the self-trade
+mode.
 
 6 Budgets
 =========
@@ -432,24 +486,55 @@ aggressor's, because one port carries one 32-byte report every 4 cycles.
 
 The latency target is 48 cycles from release to the first beat of the
 aggressor's execution report, for an order that fills one resting order on
-idle queues. The allocation below leaves 14 cycles of margin.
+idle queues. The plan's allocation is given below with the figures of the
+built units where one was measured. The plan leaves 14 cycles of margin.
 
-=====================================  ======
-Section                                Cycles
-=====================================  ======
+=====================================  ======  ========
+Section                                Plan    Built
+=====================================  ======  ========
 Release to front pipeline              1
-Front pipeline                         10
-Window insert and issue                3
+Front pipeline                         10      12
+Window insert and issue                3       3
 Book pipeline to result                10
 Reorder buffer to formatter            3
-Formatter to first beat on the port    7
+Formatter to first beat on the port    7       5
 Total                                  34
-=====================================  ======
+=====================================  ======  ========
+
+The formatter figure runs from the retire beat to the first beat on the
+port (``report_latency``).
 
 At one single-op message every 4 cycles the journal uses 3 of every 4
 available beats (one input record and one result record). The feed carries
 one 4-beat event per op, which is its full rate, so no op may emit more than
 one feed event. Each gateway port carries one report every 4 cycles.
+
+The measured figures are listed below. The top-level figures come from the
+small build unless the default build is named, and the unit figures from
+the unit test named.
+
+=================================  ==================  ======================  ====================================
+Figure                             Target              Measured                Test
+=================================  ==================  ======================  ====================================
+Single-op messages, 8 instruments  4 cycles            10.00 cycles, missed    top_throughput_8inst, also default
+Single-op messages, 1 instrument   16 cycles           13.00 cycles            top_throughput_1inst, also default
+Sweep                              4 cycles per fill   4.00                    top_sweep_rate, also default
+Iceberg sweep                      4 cycles per fill   4.00                    top_iceberg_sweep_rate
+Sweep of 101 fills (default)       4 cycles per fill   4.00                    book_sweep_window_edge
+Release to first report beat       48 cycles           31 cycles               top_latency, also default
+Accept to first report beat        none                47, 54 (default)        top_latency, top_latency_default
+Mass cancel                        4 cycles per order  not measured
+Sequencer release, 17 inputs       4 cycles            2.83                    seq_release_rate_17
+Sequencer release, 33 inputs       4 cycles            2.93                    seq_release_rate_33
+Ingress session stage              2 cycles            2.00                    ingress_rate, top_ingress_rate
+Dispatcher issue, 8 instruments    4 cycles            4.00                    dispatch_issue_rate_8
+Dispatcher issue, 1 instrument     16 cycles           16.00                   dispatch_issue_rate_1
+Book core, 1 instrument            none                10.91 cycles            book_interval_1inst
+Journal beats per message          3 beats             3.03                    journal_measure
+Formatter, fill reports            4 cycles per fill   4.00                    report_latency
+=================================  ==================  ======================  ====================================
+
+Accept latency counts from the accept of the frame's last beat.
 
 At the slow corner a 32-bit add takes about 1.1 ns and a 16 x 16 multiply
 about 1.5 ns. A pipeline stage therefore holds one 32-bit add with its
@@ -481,8 +566,8 @@ feature removed, order pool empty
 Trading state forbids, band, FOK not           book         reject or cancel result
 fillable, post-only would cross, minimum
 quantity not met
-Unknown, stale, foreign or wrong-instrument    book         reject result, nothing written
-order ID
+Unknown, stale or foreign order ID, or an      book         reject result, nothing written
+order on another instrument
 Ring full                                      journal      stall
 AXI error response                             journal      retried, then the sequencer stops with the
                                                             data held and an interrupt is raised
@@ -520,8 +605,9 @@ zero. The lean build passes the same lint, test and elab as the default.
 10 Design Decisions
 ===================
 
-The second design review raised six cases. They were settled as follows,
-and the rules are stated in their places above.
+The second design review raised six cases, and a later amendment settled
+the named-order checks. They are listed below, and the rules are stated in
+their places above.
 
 ===  ==========================================================  ==========
 No.  Decision                                                    Section
@@ -542,6 +628,9 @@ No.  Decision                                                    Section
      flushes partial bursts.
 6    The initialization walk clears the in-use flag and          8
      generation of every order row.
+7    A named order is compared only when its row is in use on    4.5
+     the message's instrument, so a row on another instrument
+     gives ``RsnUnknownOrder``.
 ===  ==========================================================  ==========
 
 11 Protocol Models
