@@ -9,16 +9,21 @@ The architecture plan was reviewed before design work by reviewers who had
 only the requirements and the plan. Each fault was shown with a concrete
 case and the plan was fixed before RTL was written. Rows R1 to R12 come from
 the first review and rows S1 to S6 from a second review of the fixed plan.
-The rules that settle S1 to S6 are stated in the architecture specification,
+The rules that settle S1 to S6 are stated in the Corella-ME Architecture,
 section 10.
 
 Every finding is listed in the table below with its failing case, severity,
-fix and the test or run that covers it. A test marked planned is in the test
-plan but not yet written or not yet passing.
+fix and the tests or runs that cover it. "Covered, passes" means that every
+named test exists and passes in ``make test``. "Covered, fails (known
+issue)" means that the test is run but is listed in
+``dv/tests/known_failing.txt``. "Covered, fails" without that note marks a
+test that fails and is not yet on that list. "Not covered yet" is followed
+by the reason. A protocol model named in the table is run by
+``make model`` outside CI.
 
 .. list-table::
    :header-rows: 1
-   :widths: 5 40 8 35 15 8
+   :widths: 5 36 8 31 14 12
 
    * - Id
      - Failing case
@@ -35,8 +40,8 @@ plan but not yet written or not yet passing.
      - Slots are allocated in the front pipeline in sequence order and
        returned at retire. Session lists change only at retire, and ops never
        write state shared across instruments.
-     - top_determinism
-     - planned
+     - top_determinism, top_random_8inst
+     - covered, passes
    * - R2
      - A fill-or-kill order in cancel-aggressor mode counted the quantity
        beyond an own-group order, started filling and was then cancelled at
@@ -46,8 +51,8 @@ plan but not yet written or not yet passing.
      - The pre-scan counts in priority order and follows the self-trade mode.
        It skips own-group orders in cancel-resting mode and stops at the first
        one in the other modes.
-     - top_fok_stp_prescan
-     - planned
+     - top_fok_stp_prescan, book_fok_own_group
+     - covered, passes
    * - R3
      - A modify that moved a bid above the best ask was appended at the new
        price without matching, leaving a crossed book. The single move op also
@@ -56,8 +61,8 @@ plan but not yet written or not yet passing.
      - A price change or increase is an unlink followed by the ordinary
        new-order sequence, and a decrease is one reduce op. Level links are
        split into next and prev arrays.
-     - top_modify_cross
-     - planned
+     - top_modify_cross, book_modify
+     - covered, passes
    * - R4
      - A mass cancel for a disconnected session was stamped with ``time_i`` and
        was sequenced ahead of an order that the session had sent earlier from
@@ -68,18 +73,21 @@ plan but not yet written or not yet passing.
        accepted frames, with the port's latest timestamp raised to the
        watermark, and ingress disables the session. A session-down frame
        cancels only its own session.
-     - top_session_down_order, sequencer model
-     - planned
+     - top_session_down_order, ingress_session_down, sequencer model
+     - covered, passes
    * - R5
      - A cancel that named the wrong instrument with a live order ID was
        serialized on that instrument and edited the other instrument's level
        while an op there could be filling the same order.
      - serious
-     - The order data holds its instrument, and every op on a named order
-       checks instrument, session, generation and in-use state before any
-       write.
-     - top_wrong_instrument_cancel
-     - planned
+     - The order data holds its instrument. Before any write, an op on a named
+       order requires the row to be in use on the message's own instrument,
+       then checks generation and session. A row on another instrument is
+       answered with ``RsnUnknownOrder``, because its state can change under
+       ops that run unordered with the message.
+     - top_wrong_instrument_cancel, book_named_cancel
+     - covered, fails. book_named_cancel passes. The top-level test fails
+       because the reference model still expects ``RsnWrongInstrument``.
    * - R6
      - Reports and trades left before their journal write was acknowledged. A
        reset or error response then lost the records, and after replay the
@@ -89,8 +97,9 @@ plan but not yet written or not yet passing.
      - The writer keeps data until OKAY and retries errors, then stops with
        the data held. A durable-output option holds outputs until commit. The
        reset caveat of the default mode is documented.
-     - top_journal_error_retry
-     - planned
+     - top_journal_error_retry, journal_error_retry, journal_retry_limit,
+       report_durable
+     - covered, passes
    * - R7
      - With one instrument in call and 64 to 200 crossed levels, every book
        change reran a scan of one level per cycle inside one op, giving 12 to
@@ -99,8 +108,9 @@ plan but not yet written or not yet passing.
      - The scan is made of auction-step ops of at most four level entries.
        Indicative values come from a sequenced periodic message for each
        changed instrument in call.
-     - top_auction_scan_rate
-     - planned
+     - none
+     - not covered yet, because the matching core does not drive the
+       auction evaluator, so no scan runs in the engine
    * - R8
      - A live port that took one report every 50 us against a 100 us timeout
        never had a full queue for 100 us at a stretch. It was never failed and
@@ -109,8 +119,8 @@ plan but not yet written or not yet passing.
      - The formatter adds up its waiting time on each port since the queue
        last drained below half and fails the port when the sum passes the
        timeout.
-     - top_slow_port
-     - planned
+     - top_slow_port, report_slow_port
+     - covered, passes
    * - R9
      - Recomputing a 33-input minimum over 64-bit timestamps after each
        release took 7 to 13 cycles against 4.
@@ -118,30 +128,31 @@ plan but not yet written or not yet passing.
      - A pipelined merge tree of two-input nodes with one-entry buffers and
        subtree bounds. The tie rank rotates with the timestamp, so each node
        resolves ties alone.
-     - seq_release_rate, sequencer model
-     - planned
+     - seq_release_rate_17, seq_release_rate_33, sequencer model
+     - covered, passes
    * - R10
      - A sweep through icebergs sent an execute and a refill event for each
        fill, 8 feed beats per fill, so the sweep ran at 8 cycles per fill.
      - serious
      - One execute-and-replenish event per refilling fill.
      - top_iceberg_sweep_rate
-     - planned
+     - covered, passes
    * - R11
      - The reset walk was too short for a free stack of 65,536 slots. Without
        a walk the first allocations returned unknown slots.
      - serious
      - Slots come from a high-water counter first and the free FIFO after
        that. The walk of every order row was added later by S6.
-     - top_pool_exhaustion
-     - planned
+     - top_pool_exhaustion, top_reset_mid_traffic, risk_pool_empty,
+       formal_free_list
+     - covered, passes
    * - R12
      - The ingress session stage claimed one message per cycle with a
        read-modify-write on a single-port RAM.
      - minor
      - One message every 2 cycles, which is above the release rate.
-     - top_ingress_rate
-     - planned
+     - ingress_rate, top_ingress_rate
+     - covered, passes
    * - S1
      - A post-only modify to a crossing price unlinked the order in its first
        op and was rejected afterwards. The order stayed in use and on its
@@ -152,7 +163,7 @@ plan but not yet written or not yet passing.
        write. The order is unlinked only when all pass, and otherwise it
        stays resting with its priority.
      - top_modify_reject_keeps_order
-     - planned
+     - covered, passes
    * - S2
      - A frame stamped far in the future after a clock fault never released.
        Its port stopped for good, and while a neighbouring port was idle the
@@ -162,7 +173,7 @@ plan but not yet written or not yet passing.
        ``time_i``. Every merge node passes up the minimum over its children
        of head timestamp or bound.
      - seq_future_timestamp, sequencer model
-     - planned
+     - covered, passes
    * - S3
      - An iceberg ahead of an own-group order in one level had its hidden
        quantity counted by the pre-scan. The iceberg refilled behind the
@@ -172,8 +183,8 @@ plan but not yet written or not yet passing.
      - In the three stopping modes a level's hidden quantity counts only when
        the whole level holds no own-group order. Ahead of such an order only
        visible quantity counts.
-     - top_fok_iceberg_own_group
-     - planned
+     - top_fok_iceberg_own_group, book_fok_own_group
+     - covered, passes
    * - S4
      - The uncross looked only at occupied levels. With buys at 110 and 105
        and sells at 100 and 108, the prices 106 and 107 execute 100 with no
@@ -181,8 +192,9 @@ plan but not yet written or not yet passing.
      - serious
      - Gaps between adjacent occupied levels are candidate ranges. The final
        tie goes to the tick nearest the reference price, lower tick first.
-     - auction_gap_price
-     - planned
+     - auction_gap_price (unit), top_auction_uncross
+     - covered, passes at unit level. The top-level test fails (known
+       issue) because the matching core does not drive the evaluator.
    * - S5
      - With durable output on, a mass cancel of thousands of orders filled
        the formatter FIFO while its later records could not reach the
@@ -190,8 +202,8 @@ plan but not yet written or not yet passing.
      - serious
      - Each result is released once the input record and its own record are
        committed. The writer flushes a partial burst after 8 idle cycles.
-     - top_durable_mass_cancel
-     - planned
+     - top_durable_mass_cancel, report_durable, journal_partial_flush
+     - covered, passes
    * - S6
      - After reset the order RAM kept an old order's row. A cancel by its old
        ID matched a slot already handed to a new order and returned it to the
@@ -201,4 +213,6 @@ plan but not yet written or not yet passing.
        order row and takes max(2 x NumInstruments, NumSessions, NumOrders)
        cycles.
      - top_reset_stale_cancel
-     - planned
+     - covered, fails. The test fails because the reference model still
+       expects ``RsnWrongInstrument`` for an old ID whose slot is now used
+       on another instrument.
