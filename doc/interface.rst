@@ -59,7 +59,9 @@ feed channel. On gateway reports ``tdest`` is zero.
 
 A received frame with ``tlast`` before its fourth beat is discarded up to
 and including that beat. A frame without ``tlast`` on its fourth beat is
-discarded through the next ``tlast``. Both are rejected as malformed.
+discarded through the next ``tlast``. Both are rejected as malformed, and
+the missing beats of a short frame read as zero for the report. ``tkeep``
+of a received beat is not checked.
 
 A port's ``tready`` is low while ``rst_ni`` is low, during the
 initialization walk, while the port's queue is full and in replay mode.
@@ -69,21 +71,25 @@ initialization walk, while the port's queue is full and in replay mode.
 
 The journal master writes only INCR bursts (``AxiBurstIncr``) of 16-byte
 beats with all byte strobes set. A burst has at most 16 beats and never
-crosses a 4 KB boundary. At least four writes can be outstanding. The data
-of a burst is kept until its OKAY response. A SLVERR or DECERR response is
-retried up to the retry limit of ``RegJournalCtrl``, after which the writer
-stops (section 7.3). Writes use ID 0, size 4 (16 bytes), cache 0011 and
-prot 000, and ``b_ready`` is held high. Reads are issued only in replay
-mode, as INCR bursts within the replay range. IDs are 4 bits wide and
-addresses 64 bits.
+crosses a 4 KB boundary. It is closed at the page end or after 8 cycles
+without a new 16-byte unit. Up to 8 bursts can be outstanding. Every write
+uses ID 0, so responses return in order, and write data can be offered
+before its address handshake. Writes use size 4 (16 bytes), cache 0011 and
+prot 000, and ``b_ready`` is held high. The data of a burst is kept until
+its OKAY response, and error handling is given in section 7.3. Reads are
+issued only in replay mode, as INCR bursts of up to 8 beats within a page
+and within the replay range. IDs are 4 bits wide and addresses 64 bits.
 
 3.3 APB4 Slave
 --------------
 
 Addresses are 16-bit byte addresses of 32-bit registers. Every access
-completes without wait states (``pready`` high in the access phase).
-``pslverr`` is set for an unmapped address, for a write to a read-only
-register and for a refused mailbox doorbell.
+completes without wait states (``pready`` high in the access phase), except
+that ``pready`` is low while ``rst_ni`` is low and rises at the first clock
+edge after reset. ``pstrb`` is honoured on every writable register and
+``pprot`` is ignored. ``pslverr`` is set for an unmapped address, for a
+write to a read-only register, for a refused mailbox doorbell and for a
+refused ``RegCodRequest`` write.
 
 4 Frames
 ========
@@ -130,7 +136,8 @@ Type                        Value  Source    Body
 ``MsgAdminMassCancel``      16     admin     mass cancel layout (instrument only)
 ==========================  =====  ========  ==========================================
 
-Every reserved field must be zero, or the frame is malformed.
+Every reserved field must be zero, or the frame is malformed. The body of a
+heartbeat or session-down frame must be all zero.
 
 4.3 New Order
 -------------
@@ -324,7 +331,14 @@ A rejected frame does not advance the port's previous timestamp or the
 expected sequence number. An accepted message advances the expected number
 by one. An ingress reject is an ``RptRejected`` report to the frame's port
 with the frame's session, sequence number and timestamp and a zero body. It
-is neither sequenced nor journaled.
+is neither sequenced nor journaled. A malformed frame is reported only when
+its session field is below NumSessions. A throttled frame increments both
+the ``ingress_reject`` and the ``ingress_throttled`` counters.
+
+Check 4 compares with ``time_i`` as it was two cycles earlier, so a frame
+within about 4 ns of the bound can be taken either way. The token bucket's
+refill time starts at the session definition's retire time, rounded down to
+a multiple of 1,024 ns.
 
 A session-down frame disables the session, so its later frames are rejected
 with ``RsnSessionDisabled``. When the session has cancel-on-disconnect
@@ -334,7 +348,9 @@ session sent before.
 
 When ``RegIdleBound`` is nonzero and a port that has received a frame or
 heartbeat then receives nothing for that many ns, cancel-on-disconnect runs
-for every session bound to the port.
+for every session bound to the port. A cancel-on-disconnect request always
+disables the session, and it queues the mass cancel only when the session
+has cancel-on-disconnect enabled.
 
 6.2 Sequencing
 --------------
@@ -352,6 +368,12 @@ every port with an empty queue has a watermark strictly above its
 timestamp. For a timestamp t, the base port is t[5:0] reduced into
 [0, NumPorts] by repeated subtraction of NumPorts + 1, and the rank of input
 p is (p - base) modulo NumPorts + 1. The lower rank is released first.
+
+The watermarks reach the release decision a few cycles late, and the
+control port's watermark trails ``time_i`` by 3 cycles. The bound from
+``time_i`` minus ``RegSkew`` never decreases, so a larger skew written at
+run time takes effect gradually. In replay mode nothing is released from
+the ports, so admin frames on the control port wait until replay ends.
 
 Each release takes the next global sequence number, which is 1 for the first
 message after reset. At most MaxInFlight messages are between release and
@@ -373,21 +395,41 @@ No.  Check                                                                 Reaso
      combination, quantity above 0, 0 < ``aux_qty`` <= quantity for
      icebergs and minimum quantity
 5    Feature present in the build (iceberg, self-trade prevention)         ``RsnUnsupported``
-6    Price minus ``base_price`` an exact multiple of the tick size         ``RsnOffTick``
-7    Tick index at least 0 and below NumTicks                              ``RsnOutsideLadder``
-8    Quantity and ``aux_qty`` exact multiples of the lot size              ``RsnLotSize``
-9    Quantity in lots not above ``max_lots``                               ``RsnQtyLimit``
-10   Absolute price times quantity not above the notional limit            ``RsnNotional``
-11   Order slot available once the order is the oldest in flight           ``RsnPoolEmpty``
+6    Price not below ``base_price``                                        ``RsnOutsideLadder``
+7    Price minus ``base_price`` an exact multiple of the tick size         ``RsnOffTick``
+8    Tick index below NumTicks                                             ``RsnOutsideLadder``
+9    Quantity an exact multiple of the lot size                            ``RsnLotSize``
+10   Quantity in lots not above ``max_lots``                               ``RsnQtyLimit``
+11   ``aux_qty`` an exact multiple of the lot size, for icebergs and       ``RsnLotSize``
+     minimum quantity
+12   Absolute price times quantity not above the notional limit            ``RsnNotional``
+13   Order slot available (below)                                          ``RsnPoolEmpty``
 ===  ====================================================================  ========================
 
-Market orders carry no price and skip checks 6, 7 and 10. A cancel is
-checked for its instrument (check 1) only. A modify is also checked for its
-new price and quantity (checks 6 to 9, quantity above 0). A trading state
-change to call is unsupported without the auction feature, as is an
-indicative request. A trading state above 4, a session number out of
-range, or an enabled instrument with a zero tick or lot size is rejected
-with ``RsnBadField``.
+Checks 2, 3 and 12 apply to new orders only. Market orders carry no price
+and skip checks 6 to 8 and 12. A cancel is checked for its instrument
+(check 1) only. A modify is checked for its instrument, then for a new
+quantity above 0 (``RsnBadField``), then for its new price (checks 6 to 8)
+and lots (checks 9 and 10).
+
+A new order that passes takes an order slot. When none is free, it waits
+until it is the oldest message in flight and then 16 cycles more. If there
+is still none, it is rejected with ``RsnPoolEmpty``.
+
+Admin messages are checked as follows. A trading state change to call is
+unsupported without the auction feature, as is an indicative request. An
+instrument definition for an instrument at or above NumInstruments is
+rejected with ``RsnBadInstrument``, and one that is enabled with a zero tick
+or lot size with ``RsnBadField``. A trading state above 4 and a session
+definition for a session at or above NumSessions are rejected with
+``RsnBadField``. An admin mass cancel for ``AllInstruments`` is rejected
+with ``RsnBadInstrument``. An admin frame of unknown type is rejected with
+``RsnMalformed``.
+
+A reject from the front carries the target order ID (0 for a new order),
+the instrument and the requester's session, with price and quantity 0. A
+band width above 2047 ticks acts as 2047. The band and the self-trade group
+are taken for new orders and modifies only.
 
 6.4 Trading States
 ------------------
@@ -408,8 +450,9 @@ Continuous      matches                            allowed   allowed            
 Halted          rejected                           allowed   rejected            allowed
 ==============  =================================  ========  ==================  ===========
 
-A change from call to continuous runs the uncross first when the auction
-feature is present.
+With the auction feature present, a change from call to continuous is to
+run the uncross first. The built engine does not run it yet. It sets the
+new state, and the book keeps any crossed orders from the call.
 
 6.5 Book Rules
 --------------
@@ -461,10 +504,21 @@ order. Ahead of it in its level only visible quantity is counted, and a
 level's hidden quantity is counted only when the whole level holds no
 own-group order.
 
-A cancel or modify names an order that must be in use
-(``RsnUnknownOrder``), have the same generation (``RsnStaleOrder``), the
-same instrument (``RsnWrongInstrument``) and the same session
-(``RsnForeignOrder``), checked in that order before any write.
+A cancel or modify is checked against the order it names before any
+write, in the order listed below. The first failure rejects it.
+
+===  ====================================================================  =====================
+No.  Check                                                                 Reason
+===  ====================================================================  =====================
+1    Slot below NumOrders, and the row in use on the message's instrument  ``RsnUnknownOrder``
+2    Generation equal to the row's                                         ``RsnStaleOrder``
+3    Session equal to the row's                                            ``RsnForeignOrder``
+===  ====================================================================  =====================
+
+An order that rests on another instrument is therefore unknown to the
+message. Its row can change under ops that run unordered with the message,
+so it is never compared, and every outcome follows from the sequenced
+stream alone. ``RsnWrongInstrument`` is not produced.
 
 A modify at the same price that does not increase the quantity reduces the
 order in place and keeps its priority. A modify that changes the price or
@@ -472,16 +526,24 @@ increases the quantity is checked for trading state, band and post-only
 against the current book first. If a check fails, the modify is rejected and
 the order stays as it was. Otherwise the order is removed and entered again
 at the new price with the new quantity, keeping its ID, and it can trade.
+A modified order trades without self-trade prevention, because the order
+row does not keep the self-trade mode.
 
 A mass cancel removes one order per op and ends with a count of the
 cancelled orders. Orders cancelled by it carry ``RsnMassCancel``, or
 ``RsnDisconnect`` for one generated by cancel-on-disconnect.
 
+The FOK and minimum-quantity count is journaled as ``ResStep`` results.
+There is one per level, or one per order when self-trade prevention
+applies, and the quantity of each is the count so far.
+
 The uncross price has the greatest executed volume, then the least
 imbalance, then the smallest distance to the reference price, and the lower
 tick on equal distance. Every occupied level in the crossed range and every
 tick in a gap between adjacent occupied levels is a candidate. Auction
-fills are at the uncross price.
+fills are at the uncross price. The auction evaluator is built but not yet
+driven by the matching core, so the built engine produces no
+``ResAuctionFill`` and an indicative message computes no price or volume.
 
 7 Outputs
 =========
@@ -497,8 +559,7 @@ Bits        Field              Content
 7:0         ``report_type``    report type
 15:8        ``reason``         reason code, or liquidity flag of a fill
 31:16       ``session``        session the report is for
-63:32       ``session_seq``    sequence number of the request for the requester,
-                               0 for a resting order's owner
+63:32       ``session_seq``    sequence number of the request, or 0 (below)
 127:64      ``timestamp``      effective timestamp of the message
 159:128     ``order_id``       exchange order ID, or 0
 191:160     ``price``          price
@@ -515,23 +576,36 @@ Report                Value  Sent for
 ``RptFill``           82     a fill, one report to each side, reason ``LiqAggressor`` (02),
                              ``LiqPassive`` (01) or ``LiqAuction`` (03)
 ``RptCancelled``      83     a cancelled order, quantity cancelled, leaves 0, with reason
-``RptModified``       84     a modify that reduced in place or rested at its new price
-``RptRejected``       85     a rejected gateway message, with reason, order ID of the
-                             target or 0, not sent for admin messages
-``RptMassDone``       86     the end of a mass cancel, quantity = orders cancelled, not
-                             sent for one generated by cancel-on-disconnect
+``RptModified``       84     a modify that reduced in place (quantity = reduction) or
+                             rested at its new price
+``RptRejected``       85     a rejected gateway message, with reason and the order ID of
+                             the target or 0, price, quantity and leaves 0
+``RptMassDone``       86     the end of a mass cancel, quantity = orders cancelled
 ====================  =====  ============================================================
 
-Every report goes to the port the session is bound to. It is discarded and
-counted when the port has failed or the session is not bound.
+A report carries the request's ``session_seq`` only when it goes to the
+session of the input record and the message did not come from the control
+port. Every other report carries 0. In a fill, the aggressor's report
+carries it and the resting order's report carries 0. Rejects and mass-done
+reports are not sent for messages from the control port, and a mass cancel
+with ``session_seq`` 0 (from cancel-on-disconnect) sends no mass-done
+report.
+
+Every report goes to the port the session is bound to. A session is bound
+when its definition is retired with ``ResAdminAck``, its enable bit is set
+and its port is below NumPorts. A report for an unbound session is
+discarded without being counted. A report for a failed port is discarded
+and counted in ``report_drop``, ingress rejects included. Reports
+suppressed in replay mode are not counted.
 
 The formatter adds up the cycles in which a port's report queue is at least
 half full and the port does not take a beat, and clears the sum when the
 queue drains below half. When the sum exceeds ``RegPortTimeout``, the port
 is failed. Its bit in ``RegPortFailed`` and the ``port_failed`` interrupt
-status are set, its queued and later reports are discarded and counted, and
-cancel-on-disconnect runs for every session bound to it. Writing 1 to its
-bit returns the port to service.
+status are set, and cancel-on-disconnect runs for every session bound to
+it. The report already on the wire is finished, and every later report for
+the port is discarded and counted until 1 is written to its bit, which
+returns the port to service.
 
 7.2 Feed Events
 ---------------
@@ -578,8 +652,9 @@ by zero emits none.
 -----------
 
 The journal is written into a ring at ``RegRingBase`` of ``RegRingSize``
-bytes (a power of two, at least 4 KB). The pointers are byte offsets into
-the ring. Records are written in retire order. For each message, a 32-byte
+bytes. The base must be aligned to 4 KB and the size must be a power of two
+of at least 4 KB. The ring settings must not change while the writer runs.
+The pointers are byte offsets into the ring. Records are written in retire order. For each message, a 32-byte
 input record comes first and a 16-byte result record follows for each op.
 The first byte of a record tells its kind: a message type for an input
 record, ``JrnResultTag`` (80) plus the result kind for a result record and
@@ -642,10 +717,12 @@ The header record is laid out as follows.
 Bits        Field               Content
 ==========  ==================  ============================================
 7:0         ``tag``             FF
-63:8        ``record_count``    records written before this header
+63:8        ``record_count``    input and result records written since
+                                reset, before this header
 127:64      reserved
 191:128     ``gseq``            sequence number of the next input record
-255:192     ``timestamp``       ``time_i`` when written
+255:192     ``timestamp``       ``time_i`` when the header's second unit is
+                                written
 ==========  ==================  ============================================
 
 A header record is the first record of every 4 KB page, and the ring begins
@@ -654,31 +731,50 @@ page is moved to the next page, and that unit is filled with the first half
 of a header record (tag FF). No record therefore crosses a page or the end
 of the ring.
 
-``RegWritePtr`` is where the next record goes and ``RegCommitPtr`` is the
-end of the last record whose write got OKAY. The writer stalls when a write
-would pass ``RegHostReadPtr``. After the retry limit, the sequencer stops
-releasing, the data stays held, ``RegStatus`` bit 1 is set and the
-journal-stopped interrupt is raised. Writing 1 to the retry-resume bit
-restarts the retries. A partial burst is written once the writer has
-received no record for 8 cycles.
+``RegWritePtr`` is where the next record goes. ``RegCommitPtr`` is the end
+of the last whole record covered by OKAY responses in order. The writer
+checks ring room on pointers two cycles old. It stops when (write pointer
+minus ``RegHostReadPtr``) modulo the ring size reaches the ring size minus
+64, so it never fills the last 16 bytes before the host read pointer.
+
+After an error response, no new burst starts until every outstanding write
+has been answered. Then only the bursts without an OKAY are sent again, and
+``journal_retry`` counts each burst sent again. When a retry round fails
+after as many rounds as the retry limit of ``RegJournalCtrl``, with no
+commit between them, the writer stops.
+The sequencer then stops releasing, the data stays held, ``RegStatus`` bit
+1 is set and the journal-stopped interrupt is raised. Writing 1 to the
+retry-resume bit restarts the retries.
 
 With durable output set, the outputs of each result leave only when the
-message's input record and that result's record are committed. Without it,
-outputs can leave before their records are committed, and after a reset the
-outputs past the commit pointer are in no journal.
+message's input record and that result's record are committed. The hold is
+released one cycle after the committed 16-byte units reach the units of
+those records. Input records count 2 units and result records 1, and
+headers and pads are not counted. The hold is skipped when outputs are
+suppressed and in replay mode. Without durable output, outputs can leave
+before their records are committed, and after a reset the outputs past the
+commit pointer are in no journal.
 
 7.4 Replay
 ----------
 
-With replay mode set, the gateway ports accept nothing. A start command reads
-the ring from ``RegReplayBegin`` to ``RegReplayEnd``, injects every input
-record after the sequencer with its journaled sequence number and timestamp,
-and compares every regenerated result record bit for bit with the journaled
-one. A difference stops replay, sets ``RegStatus`` bit 3 and raises the
-replay-divergence interrupt. Reports and feed events are suppressed unless
-the outputs-on bit is set, and channel sequence numbers advance in both
-cases. After replay, the sequencer continues from the last replayed sequence
-number plus one.
+With replay mode set, the gateway ports accept nothing. Writing the start
+bit with replay mode set reads the ring from ``RegReplayBegin`` to
+``RegReplayEnd``. ``RegReplayBegin`` must be the start of a page. Reads are
+INCR bursts of up to 8 beats within a page. Results ahead of the first input
+record in the range are skipped. Every input record is injected after the
+sequencer with its journaled sequence number and timestamp and with the
+replayed flag set, and every regenerated result record is
+compared bit for bit with the journaled one.
+
+A mismatch, an extra result or a read error halts replay. The
+``replay_mismatch`` counter counts the event once, ``RegStatus`` bit 3 is
+set until the next start and the replay-divergence interrupt is raised.
+Reports and feed events are suppressed unless the outputs-on bit is set,
+and channel sequence numbers advance in both cases. Nothing is written to
+the ring in replay mode. After a clean replay, the sequencer continues from
+the last replayed sequence number plus one, and the writer continues at
+``RegReplayEnd`` with its record count and sequence number carried on.
 
 8 Registers
 ===========
@@ -696,11 +792,13 @@ Address  Register              Access  Reset        Content
 =======  ====================  ======  ===========  ==================================================
 0000     ``RegId``             RO      C0E1_0001    device identifier
 0004     ``RegStatus``         RO      0000_0000    bit 0 initialization done, bit 1 journal stopped,
-                                                    bit 2 replay active, bit 3 replay diverged,
-                                                    bit 4 mailbox full
+                                                    bit 2 replay mode (copy of ``RegReplayCtrl``
+                                                    bit 0), bit 3 replay diverged (held until the
+                                                    next replay start), bit 4 mailbox full
 0008     ``RegIrqStatus``      RW1C    0000_0000    interrupt status (section 8.2)
 000C     ``RegIrqEnable``      RW      0000_0000    interrupt enable, same bits
-0010     ``RegSkew``           RW      0000_0000    skew window in ns, 0 to 10,000
+0010     ``RegSkew``           RW      0000_0000    skew window in ns, a write above 10,000 is
+                                                    stored as 10,000
 0014     ``RegFutureBound``    RW      000F_4240    future bound in ns (1,000,000)
 0018     ``RegIdleBound``      RW      0000_0000    port idle bound in ns, 0 off
 001C     ``RegPortTimeout``    RW      0001_0000    port output timeout in cycles (65,536)
@@ -720,20 +818,30 @@ Address  Register              Access  Reset        Content
 004C     ``RegPortFailed``     RW1C    0000_0000    bit p set when port p has failed, writing 1
                                                     returns the port to service
 0050     ``RegCodRequest``     WO      0000_0000    session number, queues a cancel-on-disconnect
+                                                    request
 0060     ``RegMailboxCtrl``    RW      0000_0000    bit 0 doorbell (W1S), bit 1 full (RO)
-0080     ``RegMailboxData``    RW      undefined    eight words, word k at 0080 + 4k holds frame
+0080     ``RegMailboxData``    RW      0000_0000    eight words, word k at 0080 + 4k holds frame
                                                     bits [32k+31:32k]
 0100     counters              RO      0000_0000    fourteen 64-bit counters (section 8.3)
 =======  ====================  ======  ===========  ==================================================
 
 The mailbox holds one frame. A doorbell queues the eight data words as one
-admin frame. A doorbell while the mailbox is full, or during the
-initialization walk, is refused with ``pslverr`` and the frame is not queued.
+admin frame, which the sequencer stamps with ``time_i``. A doorbell while the
+mailbox is full, or during the initialization walk, is refused with
+``pslverr`` and the frame is not queued. A ``RegCodRequest`` write is
+refused with ``pslverr`` while an earlier request is pending or during the
+initialization walk.
 
 When ``RegIndicative`` is nonzero, control queues one ``MsgIndicative`` at
 every interval for each instrument in call whose book has changed since its
 last indicative message. These messages share the control port with the
-mailbox, which has priority.
+mailbox, which has priority. An indicative frame carries only its type and
+the instrument.
+
+A session is appended to its port's cancel-on-disconnect list when it is
+defined, and a redefinition on the same port keeps its place. A session
+defined again during a walk of its port's list, after it had moved to
+another port and back, can be sent twice.
 
 8.2 Interrupts
 --------------
@@ -771,7 +879,7 @@ i    Counter                 Counts
 7    ``front_reject``        messages rejected in the front pipeline
 8    ``fill``                fills
 9    ``retire_msg``          messages retired
-10   ``report_drop``         reports discarded for a failed or unbound port
+10   ``report_drop``         reports discarded for a failed port
 11   ``feed_event``          feed events sent
 12   ``journal_retry``       journal bursts retried
 13   ``replay_mismatch``     replayed results that differ from the journal
@@ -811,10 +919,10 @@ Reason                     Value  Source     Meaning
 ``RsnFokUnfilled``         22     book       FOK cannot fill in full
 ``RsnPostOnlyCross``       23     book       post-only order would cross
 ``RsnMinQtyUnmet``         24     book       minimum quantity not available
-``RsnUnknownOrder``        25     book       order ID not in use
+``RsnUnknownOrder``        25     book       order ID not in use on the instrument
 ``RsnStaleOrder``          26     book       generation differs
 ``RsnForeignOrder``        27     book       order of another session
-``RsnWrongInstrument``     28     book       order on another instrument
+``RsnWrongInstrument``     28     book       reserved, not produced
 ``RsnNoLiquidity``         29     book       nothing to match
 ``RsnRequested``           40     cancel     cancel requested
 ``RsnIocRemainder``        41     cancel     IOC remainder
@@ -837,7 +945,7 @@ Requests                                      Outcome
 A cancel and a fill of one order in flight    both are ops on one instrument and run in sequence order, and
                                               a cancel after a full fill is rejected with
                                               ``RsnUnknownOrder`` or ``RsnStaleOrder``
-A cancel or modify naming the wrong           ``RsnWrongInstrument`` and nothing is written
+A cancel or modify naming the wrong           ``RsnUnknownOrder`` and nothing is written
 instrument for a live order
 Two messages on one instrument                run strictly in sequence order, the later one sees every write
                                               of the earlier one
@@ -876,7 +984,8 @@ the default build. It clears the occupancy bitmaps, the session tables, the
 instrument valid bits and the in-use flag and generation of every order row.
 
 APB reads and writes are served from the first cycle after ``rst_ni`` rises,
-with the reset values of section 8.1. ``RegStatus`` bit 0 and the
+with the reset values of section 8.1. An access that is already in its
+access phase when ``rst_ni`` rises gets ``pready`` at the first clock edge. ``RegStatus`` bit 0 and the
 ``init_done`` interrupt status bit are set when the walk ends, and the
 gateway ports accept frames once it has ended. The first message released
 after reset has global sequence number 1, every channel sequence number
