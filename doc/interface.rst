@@ -493,10 +493,13 @@ cancel aggressor        the aggressor's remainder is cancelled
 cancel both             the resting order is cancelled, then the aggressor's
                         remainder
 decrement               both are reduced by the smaller quantity, a resting order
-                        that reaches zero is cancelled, matching continues
+                        that reaches zero is cancelled, matching continues, and
+                        an aggressor that reaches zero ends with a cancel of
+                        itself carrying the last reduction as its quantity
 ======================  ==========================================================
 
-Every cancel in the table carries ``RsnSelfTrade``. The FOK and
+Every cancel in the table carries ``RsnSelfTrade``. A decrement that leaves
+the aggressor with quantity is not reported to the aggressor. The FOK and
 minimum-quantity count follows the same mode. In cancel-resting mode,
 own-group orders are skipped and all other visible and hidden quantity is
 counted. In the other three modes, counting stops at the first own-group
