@@ -96,6 +96,12 @@ module tb_crl_risk #(
   logic                            retire_valid;
   crl_retire_t                     retire;
   crl_events_t                     events;
+  logic                            dyn_read;
+  logic             [   InstW-1:0] dyn_read_index;
+  crl_inst_dyn_t                   dyn_read_data;
+  logic                            dyn_write;
+  logic             [   InstW-1:0] dyn_write_index;
+  crl_inst_dyn_t                   dyn_write_data;
 
   crl_risk #(
       .Cfg(Cfg)
@@ -134,12 +140,12 @@ module tb_crl_risk #(
       .static_index_i   (inst_index),
       .static_data_o    (inst_data),
       .busy_o           (inst_busy),
-      .dyn_read_i       (1'b0),
-      .dyn_read_index_i ('0),
-      .dyn_read_data_o  (),
-      .dyn_write_i      (1'b0),
-      .dyn_write_index_i('0),
-      .dyn_write_data_i ('0),
+      .dyn_read_i       (dyn_read),
+      .dyn_read_index_i (dyn_read_index),
+      .dyn_read_data_o  (dyn_read_data),
+      .dyn_write_i      (dyn_write),
+      .dyn_write_index_i(dyn_write_index),
+      .dyn_write_data_i (dyn_write_data),
       .retire_valid_i   (retire_valid),
       .retire_i         (retire)
   );
@@ -728,6 +734,11 @@ module tb_crl_risk #(
     rob_head = '0;
     alloc_valid = 1'b0;
     alloc_id = '0;
+    dyn_read = 1'b0;
+    dyn_read_index = '0;
+    dyn_write = 1'b0;
+    dyn_write_index = '0;
+    dyn_write_data = '0;
 
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -802,6 +813,7 @@ module tb_crl_risk #(
         feed_all();
         drain();
       end
+      "dyn_reset": test_dyn_reset();
       default: begin
         for (int index = 0; index < 3000; index++) begin
           random_message();
@@ -865,6 +877,84 @@ module tb_crl_risk #(
     while (retired < int'(expected.size()) && cycle < limit) @(negedge clk);
     if (retired < int'(expected.size())) fail("messages stuck in the front");
     repeat (4) @(negedge clk);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Dynamic table
+  // --------------------------------------------------------------------------
+
+  function automatic crl_inst_dyn_t trading_row(int instrument, int serial);
+    crl_inst_dyn_t row;
+    row              = '0;
+    row.state        = StateContinuous;
+    row.ref_valid    = 1'b1;
+    row.ref_tick     = TickW'(instrument + serial);
+    row.ref_price    = PriceW'(1000 * instrument + serial);
+    row.last_price   = PriceW'(2000 * instrument + serial);
+    row.book_changed = 1'b1;
+    return row;
+  endfunction
+
+  task automatic book_write(int instrument, crl_inst_dyn_t row);
+    dyn_write       = 1'b1;
+    dyn_write_index = InstW'(instrument);
+    dyn_write_data  = row;
+    @(negedge clk);
+    dyn_write = 1'b0;
+  endtask
+
+  task automatic book_read(int instrument, output crl_inst_dyn_t row);
+    dyn_read       = 1'b1;
+    dyn_read_index = InstW'(instrument);
+    @(negedge clk);
+    dyn_read = 1'b0;
+    row      = dyn_read_data;
+  endtask
+
+  task automatic expect_row(int instrument, crl_inst_dyn_t wanted);
+    crl_inst_dyn_t row;
+    book_read(instrument, row);
+    if (row !== wanted) begin
+      fail($sformatf("dynamic row %0d is %0h, expected %0h", instrument, row, wanted));
+    end
+  endtask
+
+  // A redefinition returns the instrument to closed with no reference price.
+  // The book writes another instrument in the cycle the definition retires
+  // and in the next one, so the reset must wait for a free write port.
+  task automatic test_dyn_reset();
+    crl_inst_dyn_t row;
+    feed_all();
+    drain();
+
+    // Trading rows written by the book
+    book_write(1, trading_row(1, 0));
+    book_write(2, trading_row(2, 0));
+    expect_row(1, trading_row(1, 0));
+    expect_row(2, trading_row(2, 0));
+
+    // Redefinition of instrument 1 against book writes to instrument 2
+    define_instrument(1, 1, -1000, 5, 10, 20, 50);
+    feed_all();
+    while (!(retire_valid && retire.frame.header.msg_type == MsgInstDefine)) @(negedge clk);
+    dyn_write       = 1'b1;
+    dyn_write_index = InstW'(2);
+    dyn_write_data  = trading_row(2, 1);
+    @(negedge clk);
+    dyn_write_data = trading_row(2, 2);
+    @(negedge clk);
+    dyn_write = 1'b0;
+    drain();
+    while (inst_busy) @(negedge clk);
+
+    // Defined row reset, the other row keeps the last book write
+    book_read(1, row);
+    if (row.state !== StateClosed || row.ref_valid !== 1'b0) begin
+      fail($sformatf(
+           "redefined instrument 1 has state %0d and reference valid %0b", row.state, row.ref_valid
+           ));
+    end
+    expect_row(2, trading_row(2, 2));
   endtask
 
   // One directed case per front reason
