@@ -1092,6 +1092,46 @@ module tb_crl_book #(
     end
   endtask
 
+  // Other firms only, three orders deep at the first level. A slow sweep on
+  // instrument 0 keeps the FOK away from the head, so the FOK parks after
+  // its second order and must resume inside the same level queue.
+  task automatic test_fok_queue();
+    crl_book_msg_t msg;
+    int unsigned   parks_before;
+    for (int mode = StpCancelResting; mode <= StpDecrement; mode++) begin
+      for (int unsigned order = 0; order < 8; order++) begin
+        release_message(new_order(0, 2, SideSell, MidTick + order % 4, 5));
+      end
+      release_message(new_order(1, 2, SideSell, MidTick, 20));
+      release_message(new_order(1, 4, SideSell, MidTick, 20));
+      release_message(new_order(1, 6, SideSell, MidTick, 20));
+      release_message(new_order(1, 2, SideSell, MidTick + 1, 20));
+      wait_idle();
+
+      // Sweep first, then the FOK behind it
+      parks_before         = parks_seen;
+      retire_delay_percent = 98;
+      release_message(new_order(0, 0, SideBuy, MidTick + 3, 40));
+      msg          = new_order(1, 0, SideBuy, MidTick + 1, 70, OrdLimit, TifFok);
+      msg.stp_mode = crl_stp_e'(mode);
+      release_message(msg);
+      if (!last_expected[last_expected.size()-1].flags.aggressor_done) begin
+        $error("FOK in self-trade mode %0d does not fill across a queue of other firms", mode);
+        errors++;
+      end
+      while (window.size() > 1 && parks_seen == parks_before) step();
+      retire_delay_percent = 0;
+      if (parks_seen == parks_before) begin
+        $error("FOK in self-trade mode %0d never parked", mode);
+        errors++;
+      end
+      wait_idle();
+
+      release_message(mass_inst_msg(1, 0, 1'b1));
+      wait_idle();
+    end
+  endtask
+
   // Decrement against a resting order of the same group, smaller then equal:
   // the resting order is reduced or cancelled, and the aggressor still gets a
   // self-trade cancel for the decremented amount as its final report
@@ -1182,6 +1222,7 @@ module tb_crl_book #(
       "fok":           test_fok_exact();
       "stp":           test_stp_sweep();
       "fok_own":       test_fok_own_group();
+      "fok_queue":     test_fok_queue();
       "stp_decrement": test_stp_decrement();
       default:         $fatal(1, "unknown test %s", test_name);
     endcase
