@@ -432,7 +432,10 @@ class crl_tb_model;
               results.push_back(result);
             end
             if (remaining == 0) begin
-              cancel_aggressor(slot, 0, RsnSelfTrade);
+              // The aggressor's closing cancel carries the decrement that
+              // used it up
+              orders[slot].cancelled -= reduction;
+              cancel_aggressor(slot, reduction, RsnSelfTrade);
               return -1;
             end
             continue;
@@ -679,9 +682,12 @@ class crl_tb_model;
   function crl_reason_e named_check(int unsigned order_id, int instrument, int session,
                                     output int slot);
     slot = int'(order_id & ((1 << slot_bits) - 1));
-    if (slot >= int'(cfg.NumOrders) || !orders[slot].in_use) return RsnUnknownOrder;
+    // A row counts as found only when it is in use on the message's own
+    // instrument, so the reason never depends on other instruments' timing.
+    if (slot >= int'(cfg.NumOrders) || !orders[slot].in_use ||
+        orders[slot].instrument != instrument)
+      return RsnUnknownOrder;
     if ((orders[slot].generation & gen_mask) != (order_id >> slot_bits)) return RsnStaleOrder;
-    if (orders[slot].instrument != instrument) return RsnWrongInstrument;
     if (orders[slot].session != session) return RsnForeignOrder;
     return RsnNone;
   endfunction
