@@ -73,17 +73,21 @@ Timing at 533 MHz has not been measured on the engine: no `make synth` or
 The CI command is:
 
 ```
-make lint test elab
+make lint test elab formal
 ```
 
 `make lint` runs Verilator -Wall and slang on the four named builds,
 `make test` runs every test listed in dv/tests/*.list on fixed seeds and ends
 with the line `N passed, N failed`, and `make elab` reads each build with Yosys
 and fails on a latch, a combinational loop, or an undriven or multiply driven
-net. `.ci/run` installs what is missing and runs the same command.
+net. `make formal` runs the SymbiYosys proofs at small sizes: the release
+order of the sequencer and the reorder buffer's order are bounded checks
+(depth 16 and 12), the free list, the scoreboard and the dispatcher are full
+proofs. `.ci/run` installs what is missing, runs the four targets and closes
+with one line that adds up their counts.
 
 Outside CI: `make model` runs the two Murphi protocol models (needs rumur),
-`make formal` the four SymbiYosys proofs, `make mutants` the mutant table,
+`make mutants` the mutant table,
 `make coverage` the coverage report, and `make synth` and `make pnr` the
 OpenROAD flow (configuration in syn/, constraints in
 syn/crl_constraints.sdc; pnr takes the small corner build).
