@@ -52,15 +52,16 @@ against its reference model.
 
 ## Measured results
 
-Each figure below was printed by the named test of `make test` at the small
-build unless noted; the test checks it against the requirement's target.
+Each figure below was printed by the named test of `make test`, at the small
+build unless noted, and the test checks it against the requirement's target.
+The large corner has not been measured.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
-| Release to first beat of the aggressor's execution report | at most 48 cycles | 31 cycles | top_latency |
-| Single-op messages, 8 instruments interleaved | 4 cycles per message | 10.00 (missed) | top_throughput_8inst |
-| Single-op messages, one instrument | 16 cycles per message | 13.00 | top_throughput_1inst |
-| Sweep | 4 cycles per fill | 4.00 | top_sweep_rate |
+| Release to first beat of the aggressor's execution report | at most 48 cycles | 31 cycles (small and default builds) | top_latency, top_latency_default |
+| Single-op messages, 8 instruments interleaved | 4 cycles per message | 10.00 (missed, both builds) | top_throughput_8inst, top_throughput_8inst_default |
+| Single-op messages, one instrument | 16 cycles per message | 13.00 (both builds) | top_throughput_1inst, top_throughput_1inst_default |
+| Sweep | 4 cycles per fill | 4.00 (both builds) | top_sweep_rate, top_sweep_rate_default |
 | Sweep through icebergs | 4 cycles per fill | 4.00 | top_iceberg_sweep_rate |
 | Sequencer release at 17 and 33 inputs | 4 cycles per release | 2.83 and 2.93 | seq_release_rate_17, seq_release_rate_33 |
 | Ingress session stage | 2 cycles per message | 2.00 | ingress_rate |
@@ -94,22 +95,57 @@ syn/crl_constraints.sdc; pnr takes the small corner build).
 
 ## Known issues
 
+Each line below is a missed target, a feature not yet built, a failing test or
+a weakness found by review, with its reason.
+
 - The matching core runs one message at a time instead of the slotted op
   pipeline of the architecture, so single-op messages on 8 instruments take
-  10 cycles each against a target of 4 (top_throughput_8inst,
-  top_throughput_8inst_default: known failing). It also breaks the rule
-  against a one-request-at-a-time state machine where throughput is
-  specified.
+  10 cycles each against a target of 4 (top_throughput_8inst and
+  top_throughput_8inst_default fail and are listed as known failing). This
+  also breaks the rule against a one-request-at-a-time state machine where
+  throughput is specified.
+- The targets are measured at the default build and the small corner only;
+  the large corner has no top-level test yet.
+- The mass-cancel rate (target 4 cycles per order) is not measured; the
+  state sequence of the matching core takes about 6 cycles per order.
 - The auction uncross and the indicative price are not driven by the matching
   core. crl_auction is built and unit tested (auction_gap_price) but unused,
   so a move from Call to Continuous leaves a crossed book and indicative feed
-  events carry zeros (top_auction_uncross: known failing).
+  events carry zeros (top_auction_uncross fails and is listed as known
+  failing).
 - Self-trade prevention does not apply to a modified order, because the order
   row does not keep the self-trade mode.
-- Replay has been run in the journal's unit tests only, not at the top level.
-- Timing has not been closed or measured: `make synth` and `make pnr` have not
-  been run on the engine. Stages in the matching core (fill arithmetic on RAM
-  outputs), the report's reject arbitration and the APB read path are timing
-  risks.
-- Coverage, formal and mutants are not yet part of CI.
-- Counters are kept per event kind, not per port and reason.
+- In decrement mode only the reduction that uses up the aggressor is reported
+  to it (in its closing cancel); earlier reductions are not, so the
+  aggressor's reports alone do not add up to its original quantity.
+- A fill step that only cancels or reduces a resting order for self-trade
+  prevention also sets the instrument's last trade price (found by review,
+  not yet tested).
+- A session mass cancel does not mark the book as changed for the periodic
+  indicative message.
+- Replay has been run in the journal's unit tests only: the top-level host
+  memory model serves no AXI reads. Replay cannot disable again a session
+  whose disconnect put nothing in the sequenced stream (no cancel-on-disconnect
+  set).
+- The top-level scoreboard accepts RsnUnknownOrder and RsnStaleOrder for each
+  other; the named-order rule now makes them deterministic, so the check is
+  weaker than it needs to be.
+- Three directed tests named by the protocol models are not written: a
+  blocked head with a lower bound, the raised disconnect stamp, and a
+  watermark equal to the head.
+- Ingress counters are kept per event kind, not per port and reason.
+- crl_match.sv is about 1,900 lines and is not split into sub-modules, and
+  its feature switches are constant conditions rather than generate blocks.
+- The front pipeline takes 12 cycles against a budget of 10; the latency
+  target is still met.
+- Timing has not been closed or measured: `make synth` and `make pnr` have
+  not been run on the engine. Stages of the matching core (fill arithmetic on
+  RAM outputs, the 512-bit mask in front of the find-first-set), the
+  formatter's reject arbitration and the APB read path are timing risks.
+- `make mutants` and `make coverage` are not part of CI yet. A full mutant
+  run took 25 minutes on this machine, and survivors are open (see
+  dv/mutants/crl_mutants.tsv). Coverage was last measured over the passing
+  unit tests only (98.4% of lines, 97.0% of branches of rtl/, no top-level
+  runs); no test-plan cover points exist yet.
+- Two proofs are bounded: release order at depth 16 and the reorder buffer
+  at depth 12.
