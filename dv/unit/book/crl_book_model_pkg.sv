@@ -35,6 +35,9 @@ package crl_book_model_pkg;
     bit               en_iceberg;
     bit               en_price_band;
     bit               en_stp;
+    bit               en_auction;
+    int unsigned      price_base;
+    int unsigned      price_step;
 
     order_s           orders[int unsigned];
     int unsigned      levels[int unsigned]        [$];
@@ -46,7 +49,8 @@ package crl_book_model_pkg;
     int unsigned      free_ids                [$];
 
     function new(int unsigned orders_count, int unsigned ticks, int unsigned instruments,
-                 int unsigned slot_bits, bit iceberg, bit price_band, bit stp);
+                 int unsigned slot_bits, bit iceberg, bit price_band, bit stp, bit auction,
+                 int unsigned base, int unsigned step);
       num_orders      = orders_count;
       num_ticks       = ticks;
       num_instruments = instruments;
@@ -55,6 +59,9 @@ package crl_book_model_pkg;
       en_iceberg      = iceberg;
       en_price_band   = price_band;
       en_stp          = stp;
+      en_auction      = auction;
+      price_base      = base;
+      price_step      = step;
       high_water      = 0;
       for (int unsigned inst = 0; inst < instruments; inst++) begin
         state[inst]     = StateClosed;
@@ -382,8 +389,12 @@ package crl_book_model_pkg;
         BkCancel, BkModify: process_named(msg, results);
         BkMassSession:      process_mass(msg, results);
         BkMassInstrument:   process_mass_instrument(msg, results);
+        BkIndicative: indicative(msg, results);
         BkState: begin
           crl_result_t result;
+          if (en_auction && state[msg.instrument] == StateCall && msg.state == StateContinuous) begin
+            uncross(msg, results);
+          end
           state[msg.instrument] = msg.state;
           result                = blank(msg.instrument);
           result.kind           = ResState;
@@ -713,6 +724,198 @@ package crl_book_model_pkg;
       result.quantity      = count;
       result.flags.last    = 1'b1;
       results.push_back(result);
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Auction
+    // ------------------------------------------------------------------------
+
+    function longint unsigned level_leaves(int unsigned inst, bit side, int unsigned tick);
+      longint unsigned sum;
+      int unsigned     key;
+      sum = 0;
+      key = level_key(inst, side, tick);
+      if (levels.exists(key)) begin
+        foreach (levels[key][index]) begin
+          sum += orders[levels[key][index]].visible + orders[levels[key][index]].hidden;
+        end
+      end
+      return sum;
+    endfunction
+
+    // Crossed range from the best ask up to the best bid
+    function bit crossed_range(int unsigned inst, output int unsigned low, output int unsigned high);
+      if (!best(inst, SideSell, low) || !best(inst, SideBuy, high)) return 1'b0;
+      return low <= high;
+    endfunction
+
+    // Uncross tick by brute force over every tick: largest executable volume,
+    // then smallest imbalance, then nearest the reference, lower on a tie
+    function bit uncross_tick(int unsigned inst, output int unsigned tick,
+                              output longint unsigned volume, output longint unsigned imbalance);
+      int unsigned reference;
+      bit          found;
+      reference = ref_valid[inst] ? ref_tick[inst] : 0;
+      found     = 1'b0;
+      volume    = 0;
+      imbalance = 0;
+      tick      = 0;
+      for (int unsigned price = 0; price < num_ticks; price++) begin
+        longint unsigned buy_above;
+        longint unsigned sell_below;
+        longint unsigned executed;
+        longint unsigned surplus;
+        int unsigned     distance;
+        int unsigned     best_distance;
+        buy_above  = 0;
+        sell_below = 0;
+        for (int unsigned other = price; other < num_ticks; other++) begin
+          buy_above += level_leaves(inst, SideBuy, other);
+        end
+        for (int unsigned other = 0; other <= price; other++) begin
+          sell_below += level_leaves(inst, SideSell, other);
+        end
+        executed      = (buy_above < sell_below) ? buy_above : sell_below;
+        surplus       = (buy_above > sell_below) ? buy_above - sell_below : sell_below - buy_above;
+        distance      = (price > reference) ? price - reference : reference - price;
+        best_distance = (tick > reference) ? tick - reference : reference - tick;
+        if (executed == 0) continue;
+        if (!found || executed > volume || (executed == volume && surplus < imbalance) ||
+            (executed == volume && surplus == imbalance && distance < best_distance)) begin
+          found     = 1'b1;
+          tick      = price;
+          volume    = executed;
+          imbalance = surplus;
+        end
+      end
+      return found;
+    endfunction
+
+    // One auction-step record per op: the totals pass takes the bid ticks of
+    // the crossed range two at a time, the evaluation pass the ticks occupied
+    // on either side, also two at a time
+    function void scan_steps(int unsigned inst, int unsigned low, int unsigned high,
+                             ref crl_result_t results[$]);
+      int unsigned bid_ticks;
+      int unsigned any_ticks;
+      crl_result_t result;
+      bid_ticks = 0;
+      any_ticks = 0;
+      for (int unsigned tick = low; tick <= high; tick++) begin
+        bit bid;
+        bit ask;
+        bid = !level_empty(level_key(inst, SideBuy, tick));
+        ask = !level_empty(level_key(inst, SideSell, tick));
+        if (bid) bid_ticks++;
+        if (bid || ask) any_ticks++;
+      end
+      result      = blank(inst);
+      result.kind = ResStep;
+      repeat ((bid_ticks + 1) / 2 + (any_ticks + 1) / 2) results.push_back(result);
+    endfunction
+
+    function crl_result_t auction_result(crl_res_kind_e kind, int unsigned inst, int unsigned tick,
+                                         longint unsigned volume, longint unsigned imbalance);
+      crl_result_t result;
+      result          = blank(inst);
+      result.kind     = kind;
+      result.price    = price_base + tick * price_step;
+      result.quantity = QtyW'(volume);
+      result.leaves   = QtyW'(imbalance);
+      result.display  = QtyW'(imbalance);
+      return result;
+    endfunction
+
+    function void indicative(crl_book_msg_t msg, ref crl_result_t results[$]);
+      crl_result_t     result;
+      int unsigned     low;
+      int unsigned     high;
+      int unsigned     tick;
+      longint unsigned volume;
+      longint unsigned imbalance;
+      result = blank(msg.instrument);
+      if (!en_auction || state[msg.instrument] != StateCall) begin
+        result.kind = ResNone;
+      end else if (!crossed_range(msg.instrument, low, high) ||
+                   !uncross_tick(msg.instrument, tick, volume, imbalance)) begin
+        result.kind = ResIndicative;
+      end else begin
+        scan_steps(msg.instrument, low, high, results);
+        result = auction_result(ResIndicative, msg.instrument, tick, volume, imbalance);
+      end
+      result.flags.last = 1'b1;
+      results.push_back(result);
+    endfunction
+
+    // Auction fills pair the best bid head with the best ask head at the
+    // uncross price until the uncross volume is executed
+    function void take(int unsigned slot, int unsigned quantity);
+      int unsigned from_visible;
+      from_visible = (orders[slot].visible < quantity) ? orders[slot].visible : quantity;
+      orders[slot].visible -= from_visible;
+      orders[slot].hidden -= quantity - from_visible;
+    endfunction
+
+    function void leave_book(int unsigned slot);
+      remove_from_level(slot);
+      remove_from_session(slot);
+      release_slot(orders[slot].id);
+      orders.delete(slot);
+    endfunction
+
+    function void uncross(crl_book_msg_t msg, ref crl_result_t results[$]);
+      int unsigned     inst;
+      int unsigned     low;
+      int unsigned     high;
+      int unsigned     tick;
+      longint unsigned volume;
+      longint unsigned imbalance;
+      inst = msg.instrument;
+      if (!crossed_range(inst, low, high) || !uncross_tick(inst, tick, volume, imbalance)) return;
+      scan_steps(inst, low, high, results);
+      results.push_back(auction_result(ResStep, inst, tick, volume, imbalance));
+      while (volume != 0) begin
+        int unsigned buy_tick;
+        int unsigned sell_tick;
+        int unsigned buy;
+        int unsigned sell;
+        int unsigned quantity;
+        int unsigned buy_left;
+        int unsigned sell_left;
+        crl_result_t result;
+        if (!best(inst, SideBuy, buy_tick) || !best(inst, SideSell, sell_tick)) break;
+        if (buy_tick < tick || sell_tick > tick) break;
+        buy      = levels[level_key(inst, SideBuy, buy_tick)][0];
+        sell     = levels[level_key(inst, SideSell, sell_tick)][0];
+        quantity = orders[buy].visible + orders[buy].hidden;
+        if (orders[sell].visible + orders[sell].hidden < quantity) begin
+          quantity = orders[sell].visible + orders[sell].hidden;
+        end
+        if (volume < quantity) quantity = volume;
+        take(buy, quantity);
+        take(sell, quantity);
+        volume -= quantity;
+        buy_left  = orders[buy].visible + orders[buy].hidden;
+        sell_left = orders[sell].visible + orders[sell].hidden;
+
+        result                = blank(inst);
+        result.kind           = ResAuctionFill;
+        result.order_id       = orders[buy].id;
+        result.order_session  = orders[buy].session;
+        result.contra_id      = orders[sell].id;
+        result.contra_session = orders[sell].session;
+        result.price          = price_base + tick * price_step;
+        result.quantity       = quantity;
+        result.leaves         = buy_left;
+        result.contra_leaves  = sell_left;
+        result.display        = orders[buy].visible;
+        result.flags.side     = SideBuy;
+        result.pool_op        = (buy_left == 0) ? PoolUnlinkFree : PoolNone;
+        result.free_contra    = sell_left == 0;
+        results.push_back(result);
+        if (buy_left == 0) leave_book(buy);
+        if (sell_left == 0) leave_book(sell);
+      end
     endfunction
 
     // ------------------------------------------------------------------------

@@ -681,6 +681,24 @@ module tb_crl_book #(
     return msg;
   endfunction
 
+  function automatic crl_book_msg_t indicative_msg(int unsigned inst);
+    crl_book_msg_t msg;
+    msg            = '0;
+    msg.kind       = BkIndicative;
+    msg.instrument = InstW'(inst);
+    return msg;
+  endfunction
+
+  function automatic crl_book_msg_t ref_msg(int unsigned inst, int unsigned tick);
+    crl_book_msg_t msg;
+    msg            = '0;
+    msg.kind       = BkRefPrice;
+    msg.instrument = InstW'(inst);
+    msg.tick       = TickW'(tick);
+    msg.price      = price_of(tick);
+    return msg;
+  endfunction
+
   function automatic crl_book_msg_t mass_msg(int unsigned session, bit disconnect = 1'b0);
     crl_book_msg_t msg;
     msg         = '0;
@@ -1182,6 +1200,177 @@ module tb_crl_book #(
     wait_idle();
   endtask
 
+  // --------------------------------------------------------------------------
+  // Auction tests
+  // --------------------------------------------------------------------------
+
+  // Occupancy of both bitmap rows against the model's levels
+  task automatic expect_rows(int unsigned inst);
+    for (int side = 0; side < 2; side++) begin
+      logic [Cfg.NumTicks-1:0] row;
+      row = u_ladder.u_bitmap_ram.gen_array.memory_q[inst*2+side];
+      for (int unsigned tick = 0; tick < Cfg.NumTicks; tick++) begin
+        if (row[tick] != !model.level_empty(model.level_key(inst, side, tick))) begin
+          $error("instrument %0d side %0d tick %0d: bitmap %0d against the model", inst, side,
+                 tick, row[tick]);
+          errors++;
+        end
+      end
+    end
+  endtask
+
+  function automatic int unsigned count_kind(crl_res_kind_e kind);
+    int unsigned count;
+    count = 0;
+    foreach (last_expected[index]) if (last_expected[index].kind == kind) count++;
+    return count;
+  endfunction
+
+  // Buys 100 at base+10 and 50 at base+5, sells 100 at base and 50 at
+  // base+8. Ticks base+6 and base+7 both execute 100 with no imbalance, so
+  // the reference picks between them and the lower one wins without one.
+  task automatic test_auction();
+    int unsigned base;
+    int unsigned references[5];
+    int unsigned expected[5];
+    bit          with_reference[5];
+    order_s      order;
+
+    base           = MidTick - 5;
+    references     = '{0, base + 6, base + 7, base - 20, base + 30};
+    expected       = '{base + 6, base + 6, base + 7, base + 6, base + 7};
+    with_reference = '{1'b0, 1'b1, 1'b1, 1'b1, 1'b1};
+
+    // Outside call an indicative publishes nothing
+    release_message(indicative_msg(1));
+    expect_first(ResNone, RsnNone, "indicative outside call");
+
+    foreach (references[round]) begin
+      release_message(state_msg(1, StateCall));
+      if (with_reference[round]) release_message(ref_msg(1, references[round]));
+      release_message(indicative_msg(1));
+      if (last_expected.size() != 1 || last_expected[0].kind != ResIndicative ||
+          last_expected[0].quantity != 0) begin
+        $error("indicative of an empty book is not a zero volume");
+        errors++;
+      end
+      release_message(new_order(1, 0, SideBuy, base + 10, 100));
+      release_message(new_order(1, 1, SideBuy, base + 5, 50));
+      release_message(new_order(1, 2, SideSell, base, 100));
+      release_message(new_order(1, 3, SideSell, base + 8, 50));
+      release_message(indicative_msg(1));
+      if (last_expected[last_expected.size()-1].kind != ResIndicative ||
+          last_expected[last_expected.size()-1].price != price_of(expected[round]) ||
+          last_expected[last_expected.size()-1].quantity != 100 ||
+          last_expected[last_expected.size()-1].leaves != 0) begin
+        $error("round %0d: model indicative %s, expected tick %0d volume 100", round,
+               show(last_expected[last_expected.size()-1]), expected[round]);
+        errors++;
+      end
+      wait_idle();
+      expect_rows(1);
+
+      release_message(state_msg(1, StateContinuous));
+      if (count_kind(ResAuctionFill) != 1 || last_expected[last_expected.size()-2].quantity != 100 ||
+          last_expected[last_expected.size()-2].price != price_of(expected[round]) ||
+          last_expected[last_expected.size()-1].kind != ResState) begin
+        $error("round %0d: model uncross is not one fill of 100 at tick %0d", round,
+               expected[round]);
+        errors++;
+      end
+      wait_idle();
+      expect_rows(1);
+      if (model.live_count(1) != 2) begin
+        $error("round %0d: %0d orders rest after the uncross, expected 2", round,
+               model.live_count(1));
+        errors++;
+      end
+      release_message(mass_inst_msg(1, 0, 1'b1));
+      wait_idle();
+    end
+
+    // Several orders per level, an iceberg and a partial fill of the last pair
+    release_message(state_msg(1, StateCall));
+    release_message(new_order(1, 0, SideBuy, base + 4, 30));
+    release_message(new_order(1, 1, SideBuy, base + 4, 25));
+    if (Cfg.EnIceberg) release_message(new_order(1, 2, SideBuy, base + 3, 40, OrdIceberg, TifDay,
+                                                 1'b0, 10));
+    release_message(new_order(1, 3, SideSell, base + 1, 20));
+    release_message(new_order(1, 0, SideSell, base + 2, 45));
+    release_message(new_order(1, 1, SideSell, base + 3, 15));
+    release_message(new_order(1, 2, SideSell, base + 6, 15));
+    release_message(indicative_msg(1));
+    release_message(state_msg(1, StateContinuous));
+    if (count_kind(ResAuctionFill) < 3) begin
+      $error("uncross of several orders per level makes %0d fills", count_kind(ResAuctionFill));
+      errors++;
+    end
+    wait_idle();
+    expect_rows(1);
+    release_message(mass_inst_msg(1, 0, 1'b1));
+    wait_idle();
+  endtask
+
+  // Random books in call on one instrument, with traffic on the others, then
+  // indicatives and the uncross
+  task automatic test_auction_random(int unsigned rounds);
+    for (int unsigned round = 0; round < rounds; round++) begin
+      int unsigned inst;
+      int unsigned count;
+      inst  = $urandom_range(NumTestInstruments - 1);
+      count = 5 + $urandom_range(40);
+      release_message(state_msg(inst, StateCall));
+      if ($urandom_range(1)) release_message(ref_msg(inst, MidTick - 10 + $urandom_range(20)));
+      for (int unsigned number = 0; number < count; number++) begin
+        int unsigned choice;
+        int unsigned other;
+        bit          side;
+        int unsigned tick;
+        order_s      target;
+        choice = $urandom_range(99);
+        side   = $urandom_range(1);
+        tick   = MidTick - 8 + $urandom_range(16);
+        if (choice < 60) begin
+          release_message(new_order(inst, $urandom_range(NumTestSessions - 1), side, tick,
+                                    1 + $urandom_range(40)));
+        end else if (choice < 68 && Cfg.EnIceberg) begin
+          release_message(new_order(inst, $urandom_range(NumTestSessions - 1), side, tick,
+                                    20 + $urandom_range(40), OrdIceberg, TifDay, 1'b0,
+                                    1 + $urandom_range(9)));
+        end else if (choice < 76) begin
+          if (model.live_count(inst) != 0 &&
+              model.pick_live(inst, $urandom_range(model.live_count(inst) - 1), target)) begin
+            release_message(named(BkCancel, inst, target.session, target.id));
+          end
+        end else if (choice < 84) begin
+          if (model.live_count(inst) != 0 &&
+              model.pick_live(inst, $urandom_range(model.live_count(inst) - 1), target)) begin
+            release_message(named(BkModify, inst, target.session, target.id, tick,
+                                  1 + $urandom_range(40)));
+          end
+        end else if (choice < 92) begin
+          release_message(indicative_msg(inst));
+        end else begin
+          other = (inst + 1 + $urandom_range(NumTestInstruments - 2)) % NumTestInstruments;
+          release_message(new_order(other, $urandom_range(NumTestSessions - 1), side, tick,
+                                    1 + $urandom_range(20)));
+        end
+      end
+      release_message(indicative_msg(inst));
+      release_message(state_msg(inst, StateContinuous));
+      for (int unsigned number = 0; number < 4; number++) begin
+        int unsigned other;
+        other = (inst + 1 + $urandom_range(NumTestInstruments - 2)) % NumTestInstruments;
+        release_message(new_order(other, $urandom_range(NumTestSessions - 1), $urandom_range(1),
+                                  MidTick - 4 + $urandom_range(8), 1 + $urandom_range(20)));
+      end
+      wait_idle();
+      expect_rows(inst);
+      release_message(mass_inst_msg(inst, 0, 1'b1));
+      wait_idle();
+    end
+  endtask
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("messages=%d", messages));
@@ -1197,7 +1386,10 @@ module tb_crl_book #(
         IdSlotBits,
         Cfg.EnIceberg,
         Cfg.EnPriceBand,
-        Cfg.EnStp
+        Cfg.EnStp,
+        Cfg.EnAuction,
+        PriceBase,
+        PriceStep
     );
     for (int unsigned inst = 0; inst < Cfg.NumInstruments; inst++) begin
       dyn_table[inst] = '0;
@@ -1224,6 +1416,8 @@ module tb_crl_book #(
       "fok_own":       test_fok_own_group();
       "fok_queue":     test_fok_queue();
       "stp_decrement": test_stp_decrement();
+      "auction":       test_auction();
+      "auction_random": test_auction_random(messages);
       default:         $fatal(1, "unknown test %s", test_name);
     endcase
     wait_idle();
