@@ -389,7 +389,7 @@ package crl_book_model_pkg;
         BkCancel, BkModify: process_named(msg, results);
         BkMassSession:      process_mass(msg, results);
         BkMassInstrument:   process_mass_instrument(msg, results);
-        BkIndicative: indicative(msg, results);
+        BkIndicative:       indicative(msg, results);
         BkState: begin
           crl_result_t result;
           if (en_auction && state[msg.instrument] == StateCall && msg.state == StateContinuous) begin
@@ -744,7 +744,8 @@ package crl_book_model_pkg;
     endfunction
 
     // Crossed range from the best ask up to the best bid
-    function bit crossed_range(int unsigned inst, output int unsigned low, output int unsigned high);
+    function bit crossed_range(int unsigned inst, output int unsigned low,
+                               output int unsigned high);
       if (!best(inst, SideSell, low) || !best(inst, SideBuy, high)) return 1'b0;
       return low <= high;
     endfunction
@@ -836,8 +837,9 @@ package crl_book_model_pkg;
       result = blank(msg.instrument);
       if (!en_auction || state[msg.instrument] != StateCall) begin
         result.kind = ResNone;
-      end else if (!crossed_range(msg.instrument, low, high) ||
-                   !uncross_tick(msg.instrument, tick, volume, imbalance)) begin
+      end else if (!crossed_range(msg.instrument, low, high)) begin
+        result.kind = ResIndicative;
+      end else if (!uncross_tick(msg.instrument, tick, volume, imbalance)) begin
         result.kind = ResIndicative;
       end else begin
         scan_steps(msg.instrument, low, high, results);
@@ -895,8 +897,8 @@ package crl_book_model_pkg;
         take(buy, quantity);
         take(sell, quantity);
         volume -= quantity;
-        buy_left  = orders[buy].visible + orders[buy].hidden;
-        sell_left = orders[sell].visible + orders[sell].hidden;
+        buy_left              = orders[buy].visible + orders[buy].hidden;
+        sell_left             = orders[sell].visible + orders[sell].hidden;
 
         result                = blank(inst);
         result.kind           = ResAuctionFill;

@@ -314,18 +314,19 @@ module tb_crl_book #(
     crl_result_t   expected[$];
   } entry_t;
 
-  entry_t                     window           [$];
+  entry_t                     window            [$];
   crl_book_model              model;
-  crl_result_t                last_expected    [$];
+  crl_result_t                last_expected     [$];
   logic            [RobW-1:0] next_rob = '0;
   longint unsigned            next_gseq = 1;
   int unsigned                released = 0;
   int unsigned                retired = 0;
-  longint                     result_cycles    [$];
+  longint                     result_cycles     [$];
   int unsigned                fills_seen = 0;
   int unsigned                parks_seen = 0;
+  int unsigned                auction_parks = 0;
   int unsigned                refills_seen = 0;
-  int unsigned                reasons_seen     [int unsigned];
+  int unsigned                reasons_seen      [int unsigned];
 
   function automatic int find_entry(logic [RobW-1:0] rob);
     foreach (window[index]) begin
@@ -373,6 +374,7 @@ module tb_crl_book #(
         errors++;
       end else if (finish.park) begin
         parks_seen++;
+        if (window[index].msg.kind inside {BkState, BkIndicative}) auction_parks++;
         window[index].parked = 1'b1;
         window[index].issued = 1'b0;
         window[index].ctx    = finish.ctx;
@@ -1231,10 +1233,14 @@ module tb_crl_book #(
   // the reference picks between them and the lower one wins without one.
   task automatic test_auction();
     int unsigned base;
-    int unsigned references[5];
-    int unsigned expected[5];
+    int unsigned references    [5];
+    int unsigned expected      [5];
     bit          with_reference[5];
-    order_s      order;
+    crl_result_t published;
+    crl_result_t fill;
+    int unsigned resting;
+    int unsigned fills;
+    int unsigned price;
 
     base           = MidTick - 5;
     references     = '{0, base + 6, base + 7, base - 20, base + 30};
@@ -1259,20 +1265,21 @@ module tb_crl_book #(
       release_message(new_order(1, 2, SideSell, base, 100));
       release_message(new_order(1, 3, SideSell, base + 8, 50));
       release_message(indicative_msg(1));
-      if (last_expected[last_expected.size()-1].kind != ResIndicative ||
-          last_expected[last_expected.size()-1].price != price_of(expected[round]) ||
-          last_expected[last_expected.size()-1].quantity != 100 ||
-          last_expected[last_expected.size()-1].leaves != 0) begin
-        $error("round %0d: model indicative %s, expected tick %0d volume 100", round,
-               show(last_expected[last_expected.size()-1]), expected[round]);
+      published = last_expected[last_expected.size()-1];
+      price     = price_of(expected[round]);
+      if (published.kind != ResIndicative || published.price != price ||
+          published.quantity != 100 || published.leaves != 0) begin
+        $error("round %0d: model publishes price %0d volume %0d, expected %0d and 100", round,
+               published.price, published.quantity, price);
         errors++;
       end
       wait_idle();
       expect_rows(1);
 
       release_message(state_msg(1, StateContinuous));
-      if (count_kind(ResAuctionFill) != 1 || last_expected[last_expected.size()-2].quantity != 100 ||
-          last_expected[last_expected.size()-2].price != price_of(expected[round]) ||
+      fill  = last_expected[last_expected.size()-2];
+      fills = count_kind(ResAuctionFill);
+      if (fills != 1 || fill.quantity != 100 || fill.price != price ||
           last_expected[last_expected.size()-1].kind != ResState) begin
         $error("round %0d: model uncross is not one fill of 100 at tick %0d", round,
                expected[round]);
@@ -1280,9 +1287,9 @@ module tb_crl_book #(
       end
       wait_idle();
       expect_rows(1);
-      if (model.live_count(1) != 2) begin
-        $error("round %0d: %0d orders rest after the uncross, expected 2", round,
-               model.live_count(1));
+      resting = model.live_count(1);
+      if (resting != 2) begin
+        $error("round %0d: %0d orders rest after the uncross, expected 2", round, resting);
         errors++;
       end
       release_message(mass_inst_msg(1, 0, 1'b1));
@@ -1293,16 +1300,18 @@ module tb_crl_book #(
     release_message(state_msg(1, StateCall));
     release_message(new_order(1, 0, SideBuy, base + 4, 30));
     release_message(new_order(1, 1, SideBuy, base + 4, 25));
-    if (Cfg.EnIceberg) release_message(new_order(1, 2, SideBuy, base + 3, 40, OrdIceberg, TifDay,
-                                                 1'b0, 10));
+    if (Cfg.EnIceberg) begin
+      release_message(new_order(1, 2, SideBuy, base + 3, 40, OrdIceberg, TifDay, 1'b0, 10));
+    end
     release_message(new_order(1, 3, SideSell, base + 1, 20));
     release_message(new_order(1, 0, SideSell, base + 2, 45));
     release_message(new_order(1, 1, SideSell, base + 3, 15));
     release_message(new_order(1, 2, SideSell, base + 6, 15));
     release_message(indicative_msg(1));
     release_message(state_msg(1, StateContinuous));
-    if (count_kind(ResAuctionFill) < 3) begin
-      $error("uncross of several orders per level makes %0d fills", count_kind(ResAuctionFill));
+    fills = count_kind(ResAuctionFill);
+    if (fills < 3) begin
+      $error("uncross of several orders per level makes %0d fills", fills);
       errors++;
     end
     wait_idle();
@@ -1324,50 +1333,64 @@ module tb_crl_book #(
       for (int unsigned number = 0; number < count; number++) begin
         int unsigned choice;
         int unsigned other;
+        int unsigned session;
+        int unsigned quantity;
+        int unsigned peak;
+        int unsigned live;
         bit          side;
         int unsigned tick;
         order_s      target;
-        choice = $urandom_range(99);
-        side   = $urandom_range(1);
-        tick   = MidTick - 8 + $urandom_range(16);
+        choice   = $urandom_range(99);
+        session  = $urandom_range(NumTestSessions - 1);
+        side     = $urandom_range(1);
+        tick     = MidTick - 8 + $urandom_range(16);
+        quantity = 1 + $urandom_range(40);
+        peak     = 1 + $urandom_range(9);
+        live     = model.live_count(inst);
+        other    = (inst + 1 + $urandom_range(NumTestInstruments - 2)) % NumTestInstruments;
         if (choice < 60) begin
-          release_message(new_order(inst, $urandom_range(NumTestSessions - 1), side, tick,
-                                    1 + $urandom_range(40)));
+          release_message(new_order(inst, session, side, tick, quantity));
         end else if (choice < 68 && Cfg.EnIceberg) begin
-          release_message(new_order(inst, $urandom_range(NumTestSessions - 1), side, tick,
-                                    20 + $urandom_range(40), OrdIceberg, TifDay, 1'b0,
-                                    1 + $urandom_range(9)));
+          release_message(
+              new_order(inst, session, side, tick, quantity + 20, OrdIceberg, TifDay, 1'b0, peak));
         end else if (choice < 76) begin
-          if (model.live_count(inst) != 0 &&
-              model.pick_live(inst, $urandom_range(model.live_count(inst) - 1), target)) begin
+          if (live != 0 && model.pick_live(inst, $urandom_range(live - 1), target)) begin
             release_message(named(BkCancel, inst, target.session, target.id));
           end
         end else if (choice < 84) begin
-          if (model.live_count(inst) != 0 &&
-              model.pick_live(inst, $urandom_range(model.live_count(inst) - 1), target)) begin
-            release_message(named(BkModify, inst, target.session, target.id, tick,
-                                  1 + $urandom_range(40)));
+          if (live != 0 && model.pick_live(inst, $urandom_range(live - 1), target)) begin
+            release_message(named(BkModify, inst, target.session, target.id, tick, quantity));
           end
         end else if (choice < 92) begin
           release_message(indicative_msg(inst));
         end else begin
-          other = (inst + 1 + $urandom_range(NumTestInstruments - 2)) % NumTestInstruments;
-          release_message(new_order(other, $urandom_range(NumTestSessions - 1), side, tick,
-                                    1 + $urandom_range(20)));
+          release_message(new_order(other, session, side, tick, quantity / 2 + 1));
         end
+      end
+      // Older traffic on the other instruments is still retiring when the
+      // auction messages issue, so they park after two ops
+      for (int unsigned number = 0; number < 4; number++) begin
+        int unsigned other;
+        int unsigned session;
+        bit          side;
+        int unsigned tick;
+        other   = (inst + 1 + $urandom_range(NumTestInstruments - 2)) % NumTestInstruments;
+        session = $urandom_range(NumTestSessions - 1);
+        side    = $urandom_range(1);
+        tick    = MidTick - 4 + $urandom_range(8);
+        release_message(new_order(other, session, side, tick, 1 + number * 5));
       end
       release_message(indicative_msg(inst));
       release_message(state_msg(inst, StateContinuous));
-      for (int unsigned number = 0; number < 4; number++) begin
-        int unsigned other;
-        other = (inst + 1 + $urandom_range(NumTestInstruments - 2)) % NumTestInstruments;
-        release_message(new_order(other, $urandom_range(NumTestSessions - 1), $urandom_range(1),
-                                  MidTick - 4 + $urandom_range(8), 1 + $urandom_range(20)));
-      end
       wait_idle();
       expect_rows(inst);
       release_message(mass_inst_msg(inst, 0, 1'b1));
       wait_idle();
+    end
+    $display("auction parks %0d", auction_parks);
+    if (auction_parks == 0) begin
+      $error("no auction message parked");
+      errors++;
     end
   endtask
 
@@ -1417,7 +1440,7 @@ module tb_crl_book #(
       "fok_queue":     test_fok_queue();
       "stp_decrement": test_stp_decrement();
       "auction":       test_auction();
-      "auction_random": test_auction_random(messages);
+      "call_random":   test_auction_random(messages);
       default:         $fatal(1, "unknown test %s", test_name);
     endcase
     wait_idle();
