@@ -357,9 +357,11 @@ level entries, indicative values come from a sequenced indicative message
 that control issues for each changed instrument in call, and the uncross
 runs in the message that takes the instrument out of call.
 
-The matching core does not drive the evaluator yet. A trading state change
-out of call sets the new state without an uncross, and an indicative message
-computes no price or volume. The evaluator is tested at unit level only.
+The matching core drives the evaluator with two ticks per auction-step op.
+Every auction op rereads both bitmap rows, so a scan op takes about 19
+cycles and a fill op about 14. A chosen tick in a gap gets its price from a
+16-step serial divider that recovers the tick size from the two neighbouring
+levels, so that op takes about 32 cycles. Both exceed the 12-cycle op rule.
 
 4.6 Reorder Buffer and Outputs
 ------------------------------

@@ -108,9 +108,10 @@ by the reason. A protocol model named in the table is run by
      - The scan is made of auction-step ops of at most four level entries.
        Indicative values come from a sequenced periodic message for each
        changed instrument in call.
-     - none
-     - not covered yet, because the matching core does not drive the
-       auction evaluator, so no scan runs in the engine
+     - book_auction_uncross, book_auction_random, top_auction_uncross
+     - covered for function. The scan rate is not measured, and each scan op
+       takes about 19 cycles, so a scan of many levels is slower than 4
+       cycles per message
    * - R8
      - A live port that took one report every 50 us against a 100 us timeout
        never had a full queue for 100 us at a stretch. It was never failed and
@@ -192,9 +193,8 @@ by the reason. A protocol model named in the table is run by
      - serious
      - Gaps between adjacent occupied levels are candidate ranges. The final
        tie goes to the tick nearest the reference price, lower tick first.
-     - auction_gap_price (unit), top_auction_uncross
-     - covered, passes at unit level. The top-level test fails (known
-       issue) because the matching core does not drive the evaluator.
+     - auction_gap_price, book_auction_uncross, top_auction_uncross
+     - covered, passes
    * - S5
      - With durable output on, a mass cancel of thousands of orders filled
        the formatter FIFO while its later records could not reach the

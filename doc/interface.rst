@@ -451,8 +451,8 @@ Halted          rejected                           allowed   rejected           
 ==============  =================================  ========  ==================  ===========
 
 With the auction feature present, a change from call to continuous is to
-run the uncross first. The built engine does not run it yet. It sets the
-new state, and the book keeps any crossed orders from the call.
+run the uncross first. The auction steps and fills are followed by the
+state change, so the book no longer crosses once the state is continuous.
 
 6.5 Book Rules
 --------------
@@ -544,9 +544,22 @@ The uncross price has the greatest executed volume, then the least
 imbalance, then the smallest distance to the reference price, and the lower
 tick on equal distance. Every occupied level in the crossed range and every
 tick in a gap between adjacent occupied levels is a candidate. Auction
-fills are at the uncross price. The auction evaluator is built but not yet
-driven by the matching core, so the built engine produces no
-``ResAuctionFill`` and an indicative message computes no price or volume.
+fills are at the uncross price.
+
+The scan is a sequence of ``ResStep`` results. A totals pass adds up the bid
+levels of the crossed range two ticks per op, and an evaluation pass walks
+upward over the ticks occupied on either side, two ticks per op. The uncross
+price is the reference price when the chosen tick is the reference tick, the
+price of an order at the chosen tick otherwise, and for a tick in a gap the
+price of the neighbouring level moved by one tick size. A price op
+(``ResStep``) is followed by ``ResAuctionFill`` results that pair the head
+of the best bid with the head of the best ask, for the smaller of their
+remaining quantities and the remaining volume, visible quantity first and
+then hidden, with no iceberg refill. The message ends with ``ResState``.
+
+An indicative message in call ends with ``ResIndicative``: the uncross
+price, the volume in ``quantity`` and the imbalance in ``leaves``, all zero
+when the book does not cross. Outside call it ends with ``ResNone``.
 
 7 Outputs
 =========

@@ -266,8 +266,6 @@ fail CI. They are listed below.
 ==============================  ==========================================================
 Test                            Reason
 ==============================  ==========================================================
-top_auction_uncross             the matching core does not drive the auction evaluator, so
-                                no uncross or indicative is computed
 top_throughput_8inst            10 cycles per message on 8 instruments against 4, because
                                 the matching core runs one message at a time
 top_throughput_8inst_default    as above, at the default build

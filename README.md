@@ -42,7 +42,8 @@ against its reference model.
 - Matching: limit, market, IOC, FOK and minimum quantity with pre-scan,
   post-only, icebergs with refill, self-trade prevention in four modes, price
   bands, cancel, modify (checked before any write), session and instrument
-  mass cancel, trading states and halts.
+  mass cancel, trading states and halts, the auction uncross and indicative
+  price and volume.
 - Execution reports to each session's bound port, feed events with
   per-channel sequence numbers, the slow-port rule, durable output.
 - Journal ring writer with retry on error responses, ring-full stall and
@@ -108,11 +109,11 @@ a weakness found by review, with its reason.
   the large corner has no top-level test yet.
 - The mass-cancel rate (target 4 cycles per order) is not measured; the
   state sequence of the matching core takes about 6 cycles per order.
-- The auction uncross and the indicative price are not driven by the matching
-  core. crl_auction is built and unit tested (auction_gap_price) but unused,
-  so a move from Call to Continuous leaves a crossed book and indicative feed
-  events carry zeros (top_auction_uncross fails and is listed as known
-  failing).
+- Auction ops are longer than the op slot: a scan op takes about 19 cycles,
+  an uncross fill about 14 and a gap-price op about 32, against the rule of
+  at most 12 cycles from first read to last write. In an uncross, icebergs
+  give visible then hidden quantity without refill. The auction scan rate is
+  not measured.
 - Self-trade prevention does not apply to a modified order, because the order
   row does not keep the self-trade mode.
 - In decrement mode only the reduction that uses up the aggressor is reported
