@@ -143,10 +143,13 @@ a weakness found by review, with its reason.
   not been run on the engine. Stages of the matching core (fill arithmetic on
   RAM outputs, the 512-bit mask in front of the find-first-set), the
   formatter's reject arbitration and the APB read path are timing risks.
-- `make mutants` and `make coverage` are not part of CI yet. A full mutant
-  run took 25 minutes on this machine, and survivors are open (see
-  dv/mutants/crl_mutants.tsv). Coverage was last measured over the passing
-  unit tests only (98.4% of lines, 97.0% of branches of rtl/, no top-level
-  runs); no test-plan cover points exist yet.
+- `make mutants` and `make coverage` are not part of CI yet. The mutant
+  table (dv/mutants/crl_mutants.tsv, deliberate test bugs applied to copies)
+  holds 30 rows. Its last full run took 25 minutes on this machine and left
+  rows of the match, ingress, order pool and ladder units marked "baseline
+  fails" (their named test did not pass on the unchanged copy in that run),
+  so those rows are not yet shown to be killed. Coverage was last measured
+  over the passing unit tests only (98.4% of lines, 97.0% of branches of
+  rtl/, no top-level runs), and no test-plan cover points exist yet.
 - Two proofs are bounded: release order at depth 16 and the reorder buffer
   at depth 12.
