@@ -246,9 +246,6 @@ package crl_pkg;
     RsnPostOnlyCross   = 8'h23,
     RsnMinQtyUnmet     = 8'h24,
     RsnUnknownOrder    = 8'h25,
-    RsnStaleOrder      = 8'h26,
-    RsnForeignOrder    = 8'h27,
-    RsnWrongInstrument = 8'h28,
     RsnNoLiquidity     = 8'h29,
     // cancel causes
     RsnRequested       = 8'h40,
@@ -587,7 +584,8 @@ package crl_pkg;
     logic refill;
     logic side;
     logic aggressor_done;
-    logic [2:0] reserved;
+    logic stp_contra;
+    logic [1:0] reserved;
   } crl_res_flags_t;
 
   // Result of one op, also what retire carries to the formatter and pool
@@ -677,6 +675,9 @@ package crl_pkg;
     logic [QtyW-1:0]     peak;
     logic [SessionW-1:0] session;
     logic [GroupW-1:0]   stp_group;
+    crl_stp_e            stp_mode;
+    logic                post_only;
+    crl_tif_e            tif;
     logic [31:0]         session_seq;
   } crl_order_t;
 

@@ -687,8 +687,8 @@ class crl_tb_model;
     if (slot >= int'(cfg.NumOrders) || !orders[slot].in_use ||
         orders[slot].instrument != instrument)
       return RsnUnknownOrder;
-    if ((orders[slot].generation & gen_mask) != (order_id >> slot_bits)) return RsnStaleOrder;
-    if (orders[slot].session != session) return RsnForeignOrder;
+    if ((orders[slot].generation & gen_mask) != (order_id >> slot_bits)) return RsnUnknownOrder;
+    if (orders[slot].session != session) return RsnUnknownOrder;
     return RsnNone;
   endfunction
 

@@ -411,8 +411,8 @@ class crl_tb_scoreboard;
     if (seen.tag[7:4] != 4'h8 || !same_kind(expected.kind, kind)) return "kind";
     if (flags.last != expected.flags.last) return "last flag";
     if (expected.kind != ResMassDone && expected.reason != seen.reason &&
-        !(expected.reason inside {RsnUnknownOrder, RsnStaleOrder} &&
-          seen.reason inside {RsnUnknownOrder, RsnStaleOrder}))
+        !(expected.reason inside {RsnUnknownOrder, RsnUnknownOrder} &&
+          seen.reason inside {RsnUnknownOrder, RsnUnknownOrder}))
       return "reason";
     if (expected.kind inside {ResPlace, ResFill, ResCancel, ResReduce, ResUnlink, ResAuctionFill} &&
         expected.order_id != seen.order_id)
@@ -526,7 +526,7 @@ class crl_tb_scoreboard;
                  )
                  ));
       if (expected[i].reason != seen[i].reason &&
-          seen[i].reason inside {RsnUnknownOrder, RsnStaleOrder})
+          seen[i].reason inside {RsnUnknownOrder, RsnUnknownOrder})
         expected[i].reason = seen[i].reason;
     end
 
@@ -756,8 +756,8 @@ class crl_tb_scoreboard;
     want = expected.report;
     if (seen.report_type != want.report_type) return "type";
     if (seen.reason != want.reason &&
-        !(want.reason inside {RsnUnknownOrder, RsnStaleOrder} &&
-          seen.reason inside {RsnUnknownOrder, RsnStaleOrder}))
+        !(want.reason inside {RsnUnknownOrder, RsnUnknownOrder} &&
+          seen.reason inside {RsnUnknownOrder, RsnUnknownOrder}))
       return "reason";
     if (seen.session != want.session) return "session";
     if (seen.session_seq != want.session_seq) return "session_seq";

@@ -118,10 +118,6 @@ module crl_match #(
   // guarantees the walk sees every older message's links.
   localparam logic [SettleBits-1:0] PoolSettleCycles = SettleBits'(8);
 
-  // crl_order_t has no post-only field, so the flag rides in the top bit of
-  // the row's session_seq, which nothing else reads.
-  localparam int unsigned PostOnlyBit = 31;
-
   localparam logic [3:0] PhStart = 4'd0;
   localparam logic [3:0] PhMatch = 4'd1;
   localparam logic [3:0] PhScan = 4'd2;
@@ -404,9 +400,9 @@ module crl_match #(
     if (!target_in_range || !named_row.in_use || named_row.instrument != msg_q.instrument) begin
       named_reason = RsnUnknownOrder;
     end else if (named_row.generation != 16'(msg_q.order_id[OrderIdW-1:IdSlotBits])) begin
-      named_reason = RsnStaleOrder;
+      named_reason = RsnUnknownOrder;
     end else if (named_row.session != msg_q.session) begin
-      named_reason = RsnForeignOrder;
+      named_reason = RsnUnknownOrder;
     end
   end
 
@@ -673,7 +669,7 @@ module crl_match #(
     place_row.peak                     = agg_q.peak;
     place_row.session                  = agg_q.session;
     place_row.stp_group                = agg_q.stp_group;
-    place_row.session_seq[PostOnlyBit] = agg_q.post_only;
+    place_row.post_only                = agg_q.post_only;
   end
 
   // --------------------------------------------------------------------------
@@ -703,7 +699,7 @@ module crl_match #(
     modify_agg = '0;
     modify_agg.id = msg_q.order_id;
     modify_agg.side = named_row.side;
-    modify_agg.post_only = named_row.session_seq[PostOnlyBit];
+    modify_agg.post_only = named_row.post_only;
     modify_agg.modify = 1'b1;
     modify_agg.stp_group = named_row.stp_group;
     modify_agg.session = named_row.session;

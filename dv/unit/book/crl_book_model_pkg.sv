@@ -558,8 +558,8 @@ package crl_book_model_pkg;
       // An order of another instrument is unknown to this one
       if (slot >= num_orders || !orders.exists(slot)) reason = RsnUnknownOrder;
       else if (orders[slot].inst != msg.instrument) reason = RsnUnknownOrder;
-      else if (gen_of(orders[slot].id) != gen_of(msg.order_id)) reason = RsnStaleOrder;
-      else if (orders[slot].session != msg.session) reason = RsnForeignOrder;
+      else if (gen_of(orders[slot].id) != gen_of(msg.order_id)) reason = RsnUnknownOrder;
+      else if (orders[slot].session != msg.session) reason = RsnUnknownOrder;
       if (reason != RsnNone) begin
         results.push_back(reject(msg, reason, 1'b0));
         return;

@@ -968,9 +968,9 @@ module tb_crl_book #(
     release_message(named(BkModify, 1, 2, id + (1 << IdSlotBits), MidTick - 3, 5));
     expect_first(ResReject, RsnUnknownOrder, "stale modify naming the wrong instrument");
     release_message(named(BkCancel, 0, 3, id));
-    expect_first(ResReject, RsnForeignOrder, "cancel of another session's order");
+    expect_first(ResReject, RsnUnknownOrder, "cancel of another session's order");
     release_message(named(BkCancel, 0, 2, id + (1 << IdSlotBits)));
-    expect_first(ResReject, RsnStaleOrder, "cancel with a newer generation");
+    expect_first(ResReject, RsnUnknownOrder, "cancel with a newer generation");
     release_message(named(BkCancel, 0, 2, id));
     expect_first(ResCancel, RsnRequested, "cancel");
     release_message(named(BkCancel, 0, 2, id));
@@ -994,7 +994,7 @@ module tb_crl_book #(
     release_message(new_order(0, 1, SideBuy, MidTick - 5, 7));
     wait_idle();
     release_message(named(BkCancel, 0, 1, old_id));
-    expect_first(ResReject, RsnStaleOrder, "cancel with an old generation");
+    expect_first(ResReject, RsnUnknownOrder, "cancel with an old generation");
     wait_idle();
   endtask
 
