@@ -75,10 +75,11 @@ crosses a 4 KB boundary. It is closed at the page end or after 8 cycles
 without a new 16-byte unit. Up to 8 bursts can be outstanding. Every write
 uses ID 0, so responses return in order, and write data can be offered
 before its address handshake. Writes use size 4 (16 bytes), cache 0011 and
-prot 000, and ``b_ready`` is held high. The data of a burst is kept until
-its OKAY response, and error handling is given in section 7.3. Reads are
-issued only in replay mode, as INCR bursts of up to 8 beats within a page
-and within the replay range. IDs are 4 bits wide and addresses 64 bits.
+prot 000. ``b_ready`` is high from the end of the initialization walk. The
+data of a burst is kept until its OKAY response, and error handling is
+given in section 7.3. Reads are issued only in replay mode, as INCR bursts
+of up to 8 beats within a page and within the replay range, and ``r_ready``
+is high while replay is running. IDs are 4 bits wide and addresses 64 bits.
 
 3.3 APB4 Slave
 --------------
@@ -90,6 +91,11 @@ edge after reset. ``pstrb`` is honoured on every writable register and
 ``pprot`` is ignored. ``pslverr`` is set for an unmapped address, for a
 write to a read-only register, for a refused mailbox doorbell and for a
 refused ``RegCodRequest`` write.
+
+Read data and the address check are taken at the clock edge that ends the
+setup phase, so a read returns the register as it was at that edge. A write
+takes effect at the edge that ends its access phase, and a read whose setup
+phase follows it sees the new value.
 
 4 Frames
 ========
@@ -126,7 +132,7 @@ Type                        Value  Source    Body
 ``MsgModify``               03     gateway   modify
 ``MsgMassCancel``           04     gateway   mass cancel
 ``MsgHeartbeat``            05     gateway   none, all zero
-``MsgSessionDown``          06     gateway   none, all zero
+``MsgSessionDown``          06     gateway   none, all zero, also sequenced by ingress
 ``MsgInstDefine``           10     admin     instrument definition
 ``MsgTradingState``         11     admin     trading state
 ``MsgSessionDefine``        12     admin     session definition
@@ -220,7 +226,10 @@ admin mass cancel cancels every order on the instrument. A mass cancel with
 A heartbeat advances its port's watermark and is never sequenced. Its
 session field is ignored and its session sequence number is not checked. A
 session-down frame names the session that has disconnected, which must be
-bound to the port. Its sequence number is not checked.
+bound to the port. Its sequence number is not checked. Ingress turns every
+disconnect into a sequenced message of the session (section 6.1). A
+sequenced ``MsgSessionDown`` has ``session_seq`` 0 and an all-zero body, and
+it completes in the front pipeline with ``ResAdminAck`` and no report.
 
 5 Admin Messages
 ================
@@ -341,16 +350,21 @@ refill time starts at the session definition's retire time, rounded down to
 a multiple of 1,024 ns.
 
 A session-down frame disables the session, so its later frames are rejected
-with ``RsnSessionDisabled``. When the session has cancel-on-disconnect
-enabled, a mass cancel for all its instruments with ``session_seq`` 0 and the
-session-down frame's timestamp enters the port queue behind every frame the
-session sent before.
+with ``RsnSessionDisabled``. It also places one sequenced message of the
+session in the port queue, behind every frame the session sent before. The
+message is a mass cancel for all the session's instruments when the session
+has cancel-on-disconnect enabled, and a ``MsgSessionDown`` otherwise. Both
+carry ``session_seq`` 0 and the session-down frame's timestamp. Every
+disconnect is therefore in the journal, and replay disables the same
+sessions.
 
-When ``RegIdleBound`` is nonzero and a port that has received a frame or
-heartbeat then receives nothing for that many ns, cancel-on-disconnect runs
-for every session bound to the port. A cancel-on-disconnect request always
-disables the session, and it queues the mass cancel only when the session
-has cancel-on-disconnect enabled.
+Cancel-on-disconnect runs for one session on a ``RegCodRequest`` write, and
+for every session bound to a port when the port is failed (section 7.1) or
+when ``RegIdleBound`` is nonzero and the port, having received a frame or
+heartbeat, then receives nothing for that many ns. Each session that is
+still enabled is disabled and gets the same sequenced message as for a
+session-down frame, stamped with its port's latest accepted timestamp. A
+session that is already disabled gets nothing.
 
 6.2 Sequencing
 --------------
@@ -492,36 +506,50 @@ cancel resting          the resting order is cancelled and matching continues
 cancel aggressor        the aggressor's remainder is cancelled
 cancel both             the resting order is cancelled, then the aggressor's
                         remainder
-decrement               both are reduced by the smaller quantity, a resting order
-                        that reaches zero is cancelled, matching continues, and
-                        an aggressor that reaches zero ends with a cancel of
-                        itself carrying the last reduction as its quantity
+decrement               both are reduced in one op, a resting order that reaches
+                        zero is cancelled, and matching continues while the
+                        aggressor has quantity
 ======================  ==========================================================
 
-Every cancel in the table carries ``RsnSelfTrade``. A decrement that leaves
-the aggressor with quantity is not reported to the aggressor. The FOK and
-minimum-quantity count follows the same mode. In cancel-resting mode,
-own-group orders are skipped and all other visible and hidden quantity is
-counted. In the other three modes, counting stops at the first own-group
+Every cancel in the table carries ``RsnSelfTrade``. A self-trade cancel or
+reduction is not a trade and leaves the instrument's last trade price alone.
+
+A decrement reduces both orders by the smaller of the aggressor's remaining
+quantity and the resting order's visible plus hidden quantity. The resting
+order loses hidden quantity first, so its visible quantity and its place in
+the queue stay until the hidden part is gone, and a decrement never refills
+an iceberg. A decrement is one result record that reports the reduced
+quantity to both sessions. It is ``ResReduce`` when the resting order
+survives and ``ResCancel`` when it is used up, with reason ``RsnSelfTrade``
+and ``stp_contra`` set. ``order_id``, ``order_session`` and ``leaves``
+belong to the resting order, ``contra_id``, ``contra_session`` and
+``contra_leaves`` to the aggressor, and ``quantity`` is the reduction. When
+a reduction uses up the aggressor (``contra_leaves`` 0), no separate cancel
+of the aggressor follows. The reports of section 7.1 then add up, for every
+order, to its original quantity.
+
+The FOK and minimum-quantity count follows the same mode. In cancel-resting
+mode, own-group orders are skipped and all other visible and hidden quantity
+is counted. In the other three modes, counting stops at the first own-group
 order. Ahead of it in its level only visible quantity is counted, and a
 level's hidden quantity is counted only when the whole level holds no
 own-group order.
 
 A cancel or modify is checked against the order it names before any
-write, in the order listed below. The first failure rejects it.
+write. The named order must meet every condition below, or the message is
+rejected with ``RsnUnknownOrder``:
 
-===  ====================================================================  =====================
-No.  Check                                                                 Reason
-===  ====================================================================  =====================
-1    Slot below NumOrders, and the row in use on the message's instrument  ``RsnUnknownOrder``
-2    Generation equal to the row's                                         ``RsnStaleOrder``
-3    Session equal to the row's                                            ``RsnForeignOrder``
-===  ====================================================================  =====================
+* the slot is below NumOrders,
+* the row is in use on the message's instrument,
+* the generation equals the row's,
+* the session equals the row's.
 
-An order that rests on another instrument is therefore unknown to the
-message. Its row can change under ops that run unordered with the message,
-so it is never compared, and every outcome follows from the sequenced
-stream alone. ``RsnWrongInstrument`` is not produced.
+The same rule applies to each order that a session mass cancel reaches in
+its walk. A row on another instrument can change under ops that run
+unordered with the message, so no check may tell the failures apart. The
+reject record therefore carries nothing read from the row. Its
+``order_id`` is the ID named in the request, and its price, quantity and
+leaves are zero.
 
 A modify at the same price that does not increase the quantity reduces the
 order in place and keeps its priority. A modify that changes the price or
@@ -529,12 +557,19 @@ increases the quantity is checked for trading state, band and post-only
 against the current book first. If a check fails, the modify is rejected and
 the order stays as it was. Otherwise the order is removed and entered again
 at the new price with the new quantity, keeping its ID, and it can trade.
-A modified order trades without self-trade prevention, because the order
-row does not keep the self-trade mode.
+The order keeps its self-trade mode and group, post-only flag, time in
+force and iceberg display size, so self-trade prevention applies to the
+new-order sequence of a modify as to any new order.
 
 A mass cancel removes one order per op and ends with a count of the
 cancelled orders. Orders cancelled by it carry ``RsnMassCancel``, or
-``RsnDisconnect`` for one generated by cancel-on-disconnect.
+``RsnDisconnect`` for one generated by cancel-on-disconnect. A session mass
+cancel, for one instrument or for all, takes the session's orders in the
+order in which they first rested, and a modify keeps an order's place in it.
+An admin mass cancel takes the instrument's buy orders and then its sell
+orders, tick by tick upward and each level in queue order. A session mass
+cancel marks every instrument whose book it changed for the next indicative
+message, as any other book change does.
 
 The FOK and minimum-quantity count is journaled as ``ResStep`` results.
 There is one per level, or one per order when self-trade prevention
@@ -591,7 +626,8 @@ Report                Value  Sent for
 ``RptAccepted``       81     a new order that rests, quantity 0
 ``RptFill``           82     a fill, one report to each side, reason ``LiqAggressor`` (02),
                              ``LiqPassive`` (01) or ``LiqAuction`` (03)
-``RptCancelled``      83     a cancelled order, quantity cancelled, leaves 0, with reason
+``RptCancelled``      83     a cancelled order, quantity cancelled, leaves 0, with reason,
+                             or the aggressor's side of a self-trade decrement
 ``RptModified``       84     a modify that reduced in place (quantity = reduction) or
                              rested at its new price
 ``RptRejected``       85     a rejected gateway message, with reason and the order ID of
@@ -606,6 +642,14 @@ carries it and the resting order's report carries 0. Rejects and mass-done
 reports are not sent for messages from the control port, and a mass cancel
 with ``session_seq`` 0 (from cancel-on-disconnect) sends no mass-done
 report.
+
+A self-trade decrement record (``stp_contra`` set, section 6.5) gives two
+reports, in this order. The resting order's session gets the report of any
+``ResReduce`` or ``ResCancel``. The aggressor's session then gets an
+``RptCancelled`` with reason ``RsnSelfTrade``, the request's
+``session_seq``, the aggressor's order ID, the reduction as ``quantity``,
+the aggressor's remaining quantity as ``leaves`` and the record's price. The
+feed carries only the resting order's change.
 
 Every report goes to the port the session is bound to. A session is bound
 when its definition is retired with ``ResAdminAck``, its enable bit is set
@@ -695,7 +739,8 @@ Bits        Field                 Content
 ==========  ====================  ============================================
 7:0         ``tag``               80 plus the result kind
 15:8        ``reason``            reason code
-18:16       reserved
+17:16       reserved
+18          ``stp_contra``        a self-trade decrement, reported to both sessions
 19          ``aggressor_done``    the aggressor is fully filled
 20          ``side``              side of the subject order
 21          ``refill``            an iceberg refilled
@@ -774,23 +819,78 @@ commit pointer are in no journal.
 7.4 Replay
 ----------
 
-With replay mode set, the gateway ports accept nothing. Writing the start
-bit with replay mode set reads the ring from ``RegReplayBegin`` to
-``RegReplayEnd``. ``RegReplayBegin`` must be the start of a page. Reads are
-INCR bursts of up to 8 beats within a page. Results ahead of the first input
-record in the range are skipped. Every input record is injected after the
-sequencer with its journaled sequence number and timestamp and with the
-replayed flag set, and every regenerated result record is
-compared bit for bit with the journaled one.
+Replay rebuilds the engine's state from the journal by running the
+journaled inputs again. It is started after a reset, before any live
+message, on a range that begins with the first page written after the reset
+that the journal continues from. With replay mode set, the gateway ports
+accept nothing and the control port releases nothing. Writing the start bit
+with replay mode set reads the ring from ``RegReplayBegin`` to
+``RegReplayEnd``. ``RegReplayBegin`` must be the start of a page and
+``RegReplayEnd`` the end of a message, that is of a result record with
+``last`` set. A commit pointer read before the reset can fall inside a
+message, and the host then ends the range at the last whole message before
+it. Reads are INCR bursts of up to 8 beats within a page. Results ahead of
+the first input record in the range are skipped.
 
-A mismatch, an extra result or a read error halts replay. The
+Every input record is injected after the sequencer with its journaled
+sequence number, timestamp, port and late flag, and with the replayed flag
+set. The message then runs through the front pipeline and the books as it
+did live, so order slots, order IDs, books and trading states come out the
+same. Every regenerated result record is compared bit for bit with the
+journaled one, together with its message's sequence number and its position
+as the first result of the message.
+
+The state listed below is restored as replay retires each message.
+
+==============================  ============================================================
+State                           Restored from
+==============================  ============================================================
+Instruments, sessions, globals  the journaled definitions, run again
+Books, order pool, trade state  the journaled orders, cancels, modifies and admin messages
+Expected session sequence       each retired gateway message sets its session's expected
+number                          number to its ``session_seq`` plus one
+Disabled sessions               each retired disconnect (``MsgSessionDown``, or a mass
+                                cancel with ``session_seq`` 0) disables its session again
+Next global sequence number     the last injected sequence number plus one
+Channel sequence numbers        every regenerated feed event, suppressed or not
+Journal position                the writer continues at ``RegReplayEnd`` with the record
+                                count and next sequence number that follow the range
+==============================  ============================================================
+
+The tie rank of the sequencer follows from the timestamp alone, so no
+priority state needs restoring. Port watermarks, the ports' previous
+timestamps, token buckets, idle timers and failed ports are not journaled
+and start afresh. Ingress rejects are not journaled and are not reproduced.
+
+While replay runs, ``RegStatus`` bit 5 is set and ``RegReplaySeqLow`` and
+``RegReplaySeqHigh`` hold the sequence number of the last message retired.
+Replay ends cleanly when the whole range has been read and every injected
+message has retired with all its journaled results met. Bit 5 then clears,
+the writer takes its new position, and live operation can continue once
+replay mode is cleared. The sequence registers then name the last message
+of the range. Before live traffic starts, the host sets ``RegHostReadPtr``
+so that the writer has room behind ``RegReplayEnd``.
+
+A changed result record, a regenerated result with no journaled record to
+meet, a journaled result that no message regenerates or a read error halts
+replay at once. Fetching and injection stop, and a message already parsed is
+not injected. Messages already injected, at most MaxInFlight, finish without
+being compared. Every result retired after the one that halts replay has its
+reports and feed events suppressed, outputs on or not, and channel sequence
+numbers still advance. The writer keeps its position. The
 ``replay_mismatch`` counter counts the event once, ``RegStatus`` bit 3 is
-set until the next start and the replay-divergence interrupt is raised.
-Reports and feed events are suppressed unless the outputs-on bit is set,
-and channel sequence numbers advance in both cases. Nothing is written to
-the ring in replay mode. After a clean replay, the sequencer continues from
-the last replayed sequence number plus one, and the writer continues at
-``RegReplayEnd`` with its record count and sequence number carried on.
+set until the next start, the replay-divergence interrupt is raised and bit
+5 clears once every read issued has returned. The sequence registers then
+name the message whose result differs. When the difference is a missing or
+extra result, which meets a record of the neighbouring message, they name
+the lower of the two sequence numbers. After a read error they name the last
+message retired before it. The books then hold only part of the range, so
+the host resets the engine before it replays again or goes live.
+
+Reports and feed events are suppressed unless the outputs-on bit is set.
+With outputs on, every report and feed event of the live run is sent again
+bit for bit, ingress rejects excepted. Nothing is written to the ring in
+replay mode.
 
 8 Registers
 ===========
@@ -810,7 +910,8 @@ Address  Register              Access  Reset        Content
 0004     ``RegStatus``         RO      0000_0000    bit 0 initialization done, bit 1 journal stopped,
                                                     bit 2 replay mode (copy of ``RegReplayCtrl``
                                                     bit 0), bit 3 replay diverged (held until the
-                                                    next replay start), bit 4 mailbox full
+                                                    next replay start), bit 4 mailbox full,
+                                                    bit 5 replay running
 0008     ``RegIrqStatus``      RW1C    0000_0000    interrupt status (section 8.2)
 000C     ``RegIrqEnable``      RW      0000_0000    interrupt enable, same bits
 0010     ``RegSkew``           RW      0000_0000    skew window in ns, a write above 10,000 is
@@ -830,15 +931,20 @@ Address  Register              Access  Reset        Content
                                                     bit 2 start (W1S)
 0040     ``RegReplayBegin``    RW      0000_0000    first ring offset to replay
 0044     ``RegReplayEnd``      RW      0000_0000    ring offset where replay ends
-0048     ``RegIndicative``     RW      0000_0000    indicative interval in cycles, 0 off
+0048     ``RegIndicative``     RW      0000_0000    indicative interval in cycles, 0 off, reads
+                                                    zero without the auction feature
 004C     ``RegPortFailed``     RW1C    0000_0000    bit p set when port p has failed, writing 1
                                                     returns the port to service
 0050     ``RegCodRequest``     WO      0000_0000    session number, queues a cancel-on-disconnect
                                                     request
+0054     ``RegReplaySeqLow``   RO      0000_0000    replay sequence number bits [31:0] (section 7.4)
+0058     ``RegReplaySeqHigh``  RO      0000_0000    replay sequence number bits [63:32]
 0060     ``RegMailboxCtrl``    RW      0000_0000    bit 0 doorbell (W1S), bit 1 full (RO)
 0080     ``RegMailboxData``    RW      0000_0000    eight words, word k at 0080 + 4k holds frame
                                                     bits [32k+31:32k]
 0100     counters              RO      0000_0000    fourteen 64-bit counters (section 8.3)
+0200     reason counters       RO      0000_0000    eight 64-bit ingress reject counters
+0400     port counters         RO      0000_0000    two 64-bit counters per port
 =======  ====================  ======  ===========  ==================================================
 
 The mailbox holds one frame. A doorbell queues the eight data words as one
@@ -877,10 +983,12 @@ Bit  Cause                   Set when
 8.3 Counters
 ------------
 
-Counter i has its low word at 0100 + 8i and its high word at 0104 + 8i.
-Reading the low word takes a snapshot of the high word of the same counter,
-which the next high-word read returns. A low-word read of another counter
-replaces the snapshot. The counters are listed below.
+Every counter is 64 bits wide and counts from zero after reset. Counter i
+of the main block has its low word at 0100 + 8i and its high word at
+0104 + 8i. Reading the low word takes a snapshot of the high word of the
+same counter, which the next high-word read returns. A low-word read of
+another counter, in any block, replaces the snapshot. An event is counted
+two cycles after the unit reports it. The main counters are listed below.
 
 ===  ======================  ===============================================
 i    Counter                 Counts
@@ -900,6 +1008,23 @@ i    Counter                 Counts
 12   ``journal_retry``       journal bursts retried
 13   ``replay_mismatch``     replayed results that differ from the journal
 ===  ======================  ===============================================
+
+The ingress rejects are also counted by reason, summed over the ports. The
+counter of reason code r (``RsnMalformed`` 01 to ``RsnFutureTimestamp`` 08)
+has its low word at 0200 + 8(r - 1). Each port p has two counters, listed
+below, and the 16 bytes at 0400 + 16p hold them.
+
+=========  ==============  ==================================================
+Offset     Counter         Counts
+=========  ==============  ==================================================
++0, +4     port accepted   frames of port p accepted by ingress, as in
+                           ``ingress_accept``
++8, +C     port rejected   frames of port p rejected by ingress, as in
+                           ``ingress_reject``
+=========  ==============  ==================================================
+
+Heartbeats and dropped duplicates are in neither port counter. Addresses
+past the last port are unmapped.
 
 9 Reason Codes
 ==============
@@ -935,10 +1060,8 @@ Reason                     Value  Source     Meaning
 ``RsnFokUnfilled``         22     book       FOK cannot fill in full
 ``RsnPostOnlyCross``       23     book       post-only order would cross
 ``RsnMinQtyUnmet``         24     book       minimum quantity not available
-``RsnUnknownOrder``        25     book       order ID not in use on the instrument
-``RsnStaleOrder``          26     book       generation differs
-``RsnForeignOrder``        27     book       order of another session
-``RsnWrongInstrument``     28     book       reserved, not produced
+``RsnUnknownOrder``        25     book       named order not live on the instrument for
+                                             the session
 ``RsnNoLiquidity``         29     book       nothing to match
 ``RsnRequested``           40     cancel     cancel requested
 ``RsnIocRemainder``        41     cancel     IOC remainder
@@ -960,7 +1083,7 @@ Requests                                      Outcome
 ============================================  ==================================================================
 A cancel and a fill of one order in flight    both are ops on one instrument and run in sequence order, and
                                               a cancel after a full fill is rejected with
-                                              ``RsnUnknownOrder`` or ``RsnStaleOrder``
+                                              ``RsnUnknownOrder``
 A cancel or modify naming the wrong           ``RsnUnknownOrder`` and nothing is written
 instrument for a live order
 Two messages on one instrument                run strictly in sequence order, the later one sees every write
@@ -972,8 +1095,8 @@ A mass cancel and messages in flight          the mass cancel runs after every o
 A config barrier and younger messages         younger messages wait in the front until the barrier retires
 Equal effective timestamps on two inputs      the lower rank for that timestamp is released first
 A frame and the idle bound of its port        a frame below the watermark is sequenced at the watermark
-A session-down frame and frames of that       every frame accepted before it is sequenced before its mass
-session                                       cancel, later frames are rejected
+A session-down frame and frames of that       every frame accepted before it is sequenced before the
+session                                       session's disconnect message, later frames are rejected
 Slot allocation and slot return in one        independent, a slot returned in a cycle can be handed out at the
 cycle                                         earliest in the next one
 Two reports for one port                      sent in retire order, and ingress rejects take turns with retire
@@ -994,15 +1117,18 @@ Replay and gateway traffic                    gateway ports accept nothing in re
 There is one reset domain, so every unit is reset together. While ``rst_ni``
 is low and during the initialization walk that follows, no gateway port
 accepts a beat (``tready`` low), every ``tvalid`` is low, the AXI master
-starts no transfer and the mailbox doorbell is refused. The walk takes
+starts no transfer, and the mailbox doorbell and ``RegCodRequest`` writes
+are refused with ``pslverr``. Cancel-on-disconnect walks and indicative
+requests wait for the walk to end. The walk takes
 max(2 x NumInstruments, NumSessions, NumOrders) cycles, which is 65,536 at
 the default build. It clears the occupancy bitmaps, the session tables, the
 instrument valid bits and the in-use flag and generation of every order row.
 
-APB reads and writes are served from the first cycle after ``rst_ni`` rises,
-with the reset values of section 8.1. An access that is already in its
-access phase when ``rst_ni`` rises gets ``pready`` at the first clock edge. ``RegStatus`` bit 0 and the
-``init_done`` interrupt status bit are set when the walk ends, and the
+An APB transfer can begin in the first cycle after ``rst_ni`` rises, and
+registers read their reset values of section 8.1 during the walk. An access
+that is already in its access phase when ``rst_ni`` rises gets ``pready`` at
+the first clock edge. ``RegStatus`` bit 0 and the ``init_done`` interrupt
+status bit are set when the walk ends, and the
 gateway ports accept frames once it has ended. The first message released
 after reset has global sequence number 1, every channel sequence number
 restarts at 1, every session is undefined and every instrument is

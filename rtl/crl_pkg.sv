@@ -807,6 +807,8 @@ package crl_pkg;
     logic feed_event;
     logic journal_retry;
     logic replay_mismatch;
+    logic [PortW-1:0] ingress_port;
+    logic [7:0]       ingress_reason;
   } crl_events_t;
 
   // Interrupt causes
@@ -842,9 +844,13 @@ package crl_pkg;
   localparam logic [15:0] RegIndicative   = 16'h0048;
   localparam logic [15:0] RegPortFailed   = 16'h004C;
   localparam logic [15:0] RegCodRequest   = 16'h0050;
+  localparam logic [15:0] RegReplaySeqLow  = 16'h0054;  // sequence number where replay stopped
+  localparam logic [15:0] RegReplaySeqHigh = 16'h0058;
   localparam logic [15:0] RegMailboxCtrl  = 16'h0060;
   localparam logic [15:0] RegMailboxData  = 16'h0080;  // eight words
   localparam logic [15:0] RegCounterBase  = 16'h0100;  // low, high pairs
+  localparam logic [15:0] RegReasonBase   = 16'h0200;  // ingress rejects by reason
+  localparam logic [15:0] RegPortCountBase = 16'h0400;  // accepted and rejected per port
 
   localparam logic [31:0] DeviceId = 32'hC0E1_0001;
 

@@ -44,6 +44,8 @@
   X(INDICATIVE,      0x0048u, 0x00000000u, CRL_ACCESS_RW,   0xFFFFFFFFu)   \
   X(PORT_FAILED,     0x004Cu, 0x00000000u, CRL_ACCESS_RW1C, 0xFFFFFFFFu)   \
   X(COD_REQUEST,     0x0050u, 0x00000000u, CRL_ACCESS_WO,   0x00000FFFu)   \
+  X(REPLAY_SEQ_LOW,  0x0054u, 0x00000000u, CRL_ACCESS_RO,   0x00000000u)   \
+  X(REPLAY_SEQ_HIGH, 0x0058u, 0x00000000u, CRL_ACCESS_RO,   0x00000000u)   \
   X(MAILBOX_CTRL,    0x0060u, 0x00000000u, CRL_ACCESS_RW,   0x00000000u)   \
   X(MAILBOX_DATA0,   0x0080u, 0x00000000u, CRL_ACCESS_RW,   0xFFFFFFFFu)   \
   X(MAILBOX_DATA1,   0x0084u, 0x00000000u, CRL_ACCESS_RW,   0xFFFFFFFFu)   \
@@ -53,7 +55,9 @@
   X(MAILBOX_DATA5,   0x0094u, 0x00000000u, CRL_ACCESS_RW,   0xFFFFFFFFu)   \
   X(MAILBOX_DATA6,   0x0098u, 0x00000000u, CRL_ACCESS_RW,   0xFFFFFFFFu)   \
   X(MAILBOX_DATA7,   0x009Cu, 0x00000000u, CRL_ACCESS_RW,   0xFFFFFFFFu)   \
-  X(COUNTER_BASE,    0x0100u, 0x00000000u, CRL_ACCESS_RO,   0x00000000u)
+  X(COUNTER_BASE,    0x0100u, 0x00000000u, CRL_ACCESS_RO,   0x00000000u)   \
+  X(REASON_BASE,     0x0200u, 0x00000000u, CRL_ACCESS_RO,   0x00000000u)   \
+  X(PORT_COUNT_BASE, 0x0400u, 0x00000000u, CRL_ACCESS_RO,   0x00000000u)
 
 enum {
 #define CRL_REG_OFFSET(name, offset, reset, access, writable) CRL_REG_##name = (offset),
@@ -80,6 +84,7 @@ enum {
 #define CRL_STATUS_REPLAY_ACTIVE         (1u << 2)
 #define CRL_STATUS_REPLAY_DIVERGED       (1u << 3)
 #define CRL_STATUS_MAILBOX_FULL          (1u << 4)
+#define CRL_STATUS_REPLAY_RUNNING        (1u << 5)
 
 #define CRL_IRQ_INIT_DONE                (1u << 0)
 #define CRL_IRQ_JOURNAL_STOPPED          (1u << 1)
@@ -130,5 +135,17 @@ enum {
 
 #define CRL_COUNTER_LOW(i)       (CRL_REG_COUNTER_BASE + 8 * (i))
 #define CRL_COUNTER_HIGH(i)      (CRL_REG_COUNTER_BASE + 8 * (i) + 4)
+
+// Ingress rejects by reason code r, from RsnMalformed (1) to
+// RsnFutureTimestamp (8), summed over ports
+#define CRL_NUM_REASON_COUNTERS  8
+#define CRL_REASON_LOW(r)        (CRL_REG_REASON_BASE + 8 * ((r) - 1))
+#define CRL_REASON_HIGH(r)       (CRL_REG_REASON_BASE + 8 * ((r) - 1) + 4)
+
+// Frames accepted and rejected by ingress on port p
+#define CRL_PORT_ACCEPT_LOW(p)   (CRL_REG_PORT_COUNT_BASE + 16 * (p))
+#define CRL_PORT_ACCEPT_HIGH(p)  (CRL_REG_PORT_COUNT_BASE + 16 * (p) + 4)
+#define CRL_PORT_REJECT_LOW(p)   (CRL_REG_PORT_COUNT_BASE + 16 * (p) + 8)
+#define CRL_PORT_REJECT_HIGH(p)  (CRL_REG_PORT_COUNT_BASE + 16 * (p) + 12)
 
 #endif

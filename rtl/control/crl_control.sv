@@ -41,7 +41,9 @@ module crl_control #(
     input logic                 [31:0] write_ptr_i,
     input logic                 [31:0] commit_ptr_i,
     input logic                        journal_stopped_i,
+    input logic                        replay_active_i,
     input logic                        replay_divergence_i,
+    input logic                 [63:0] replay_seq_i,
     input crl_pkg::crl_events_t        events_i,
 
     output logic irq_o
@@ -87,7 +89,9 @@ module crl_control #(
       .write_ptr_i        (write_ptr_i),
       .commit_ptr_i       (commit_ptr_i),
       .journal_stopped_i  (journal_stopped_i),
+      .replay_active_i    (replay_active_i),
       .replay_divergence_i(replay_divergence_i),
+      .replay_seq_i       (replay_seq_i),
       .events_i           (events_i),
       .irq_o              (irq_o)
   );

@@ -45,14 +45,12 @@ module crl_control_cod #(
 
   typedef struct packed {
     logic  linked;
-    logic  cancel;
     port_t port;
   } info_t;
 
   typedef struct packed {
     session_t session;
     logic     bound;
-    logic     cancel;
     port_t    port;
   } define_t;
 
@@ -88,7 +86,6 @@ module crl_control_cod #(
 
   assign define_in.session = session_t'(body.session);
   assign define_in.bound = body.enable & (32'(body.port) < NumPorts);
-  assign define_in.cancel = body.cancel_on_disconnect;
   assign define_in.port = port_t'(body.port);
 
   crl_fifo #(
@@ -215,9 +212,7 @@ module crl_control_cod #(
   logic     emit_load;
 
   // Old position of the session being defined
-  /* verilator lint_off UNUSEDSIGNAL */  // the old cancel flag is replaced, never read
   info_t    old_info;
-  /* verilator lint_on UNUSEDSIGNAL */
   port_t    old_port;
   logic     unlink;
   logic     append;
@@ -233,14 +228,14 @@ module crl_control_cod #(
   assign is_head      = (head_q[old_port] == define.session);
   assign is_tail      = (tail_q[old_port] == define.session);
   assign walk_is_last = (walk_session_q == tail_q[walk_port_q]);
-  assign walk_emits   = info_rdata.linked & info_rdata.cancel & (info_rdata.port == walk_port_q);
+  assign walk_emits   = info_rdata.linked & (info_rdata.port == walk_port_q);
 
   always_comb begin
     info_read     = 1'b0;
     info_raddr    = define.session;
     info_we       = 1'b0;
     info_waddr    = define.session;
-    info_wdata    = '{linked: define.bound, cancel: define.cancel, port: define.port};
+    info_wdata    = '{linked: define.bound, port: define.port};
     next_we       = 1'b0;
     next_waddr    = prev_rdata;
     next_wdata    = next_rdata;

@@ -35,7 +35,9 @@ module crl_control_regs #(
     input  logic                 [            31:0] write_ptr_i,
     input  logic                 [            31:0] commit_ptr_i,
     input  logic                                    journal_stopped_i,
+    input  logic                                    replay_active_i,
     input  logic                                    replay_divergence_i,
+    input  logic                 [            63:0] replay_seq_i,
     input  crl_pkg::crl_events_t                    events_i,
 
     output logic irq_o
@@ -48,11 +50,17 @@ module crl_control_regs #(
   // --------------------------------------------------------------------------
 
   localparam int unsigned NumPorts = Cfg.NumPorts;
-  localparam int unsigned NumCounters = $bits(crl_events_t);
+  localparam int unsigned NumGlobal = 14;
+  localparam int unsigned NumReasons = 8;
+  localparam int unsigned ReasonFirst = NumGlobal;
+  localparam int unsigned PortFirst = NumGlobal + NumReasons;
+  localparam int unsigned NumCounters = PortFirst + 2 * NumPorts;
   localparam int unsigned MailboxWords = FrameW / 32;
   localparam int unsigned CounterIndexW = $clog2(NumCounters);
   localparam logic [15:0] MailboxEnd = RegMailboxData + 16'(4 * MailboxWords);
-  localparam logic [15:0] CounterEnd = RegCounterBase + 16'(8 * NumCounters);
+  localparam logic [15:0] GlobalEnd = RegCounterBase + 16'(8 * NumGlobal);
+  localparam logic [15:0] ReasonEnd = RegReasonBase + 16'(8 * NumReasons);
+  localparam logic [15:0] PortCountEnd = RegPortCountBase + 16'(16 * NumPorts);
 
   localparam logic [13:0] SkewMax = 14'd10000;
   localparam logic [31:0] FutureReset = 32'd1_000_000;
@@ -66,6 +74,7 @@ module crl_control_regs #(
   localparam int unsigned StReplayActive = 2;
   localparam int unsigned StDiverged = 3;
   localparam int unsigned StMailboxFull = 4;
+  localparam int unsigned StReplayRunning = 5;
 
   // Interrupt bits, in the order of crl_irq_t
   localparam int unsigned IrqInitDone = 0;
@@ -96,8 +105,11 @@ module crl_control_regs #(
   // Access decode
   // --------------------------------------------------------------------------
 
-  // Every transfer completes in its access phase; read data and errors come
-  // from the address held during that phase.
+  // Every transfer completes in its access phase. Read data, the address
+  // decode for pslverr and the counter words are registered in the cycle
+  // before, from the address of the setup phase, so the read path does not
+  // run from paddr through the register mux to prdata in one cycle. Writes
+  // decode paddr in the access phase.
   logic        alive_q;
   logic        access;
   logic        write;
@@ -120,28 +132,43 @@ module crl_control_regs #(
   assign strobe  = apb_req_i.pstrb;
 
   logic                     in_mailbox;
+  logic                     in_global;
+  logic                     in_reasons;
+  logic                     in_port_counts;
   logic                     in_counters;
   logic [              2:0] mailbox_index;
-  /* verilator lint_off UNUSEDSIGNAL */  // the word offset inside a counter is decoded from paddr directly
-  logic [             15:0] counter_offset;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [CounterIndexW-1:0] counter_index;
   logic                     counter_high;
 
   assign in_mailbox     = (address >= RegMailboxData) && (address < MailboxEnd) &&
                           (address[1:0] == 2'b00);
-  assign in_counters    = (address >= RegCounterBase) && (address < CounterEnd) &&
+  assign in_global      = (address >= RegCounterBase) && (address < GlobalEnd) &&
                           (address[1:0] == 2'b00);
+  assign in_reasons     = (address >= RegReasonBase) && (address < ReasonEnd) &&
+                          (address[1:0] == 2'b00);
+  assign in_port_counts = (address >= RegPortCountBase) && (address < PortCountEnd) &&
+                          (address[1:0] == 2'b00);
+  assign in_counters = in_global | in_reasons | in_port_counts;
   assign mailbox_index = address[4:2];
-  assign counter_offset = address - RegCounterBase;
-  assign counter_index = counter_offset[3+:CounterIndexW];
   assign counter_high = address[2];
+
+  // The three counter blocks start on boundaries of their own size
+  always_comb begin
+    if (in_reasons) begin
+      counter_index = CounterIndexW'(ReasonFirst) + CounterIndexW'(address[5:3]);
+    end else if (in_port_counts) begin
+      counter_index = CounterIndexW'(PortFirst) + CounterIndexW'(address[9:3]);
+    end else begin
+      counter_index = CounterIndexW'(address[7:3]);
+    end
+  end
 
   // Select lines of the plain registers
   logic sel_id, sel_status, sel_irq_status, sel_irq_enable, sel_skew, sel_future, sel_idle;
   logic sel_timeout, sel_ring_low, sel_ring_high, sel_ring_size, sel_host_read, sel_write_ptr;
   logic sel_commit_ptr, sel_journal, sel_replay, sel_replay_begin, sel_replay_end;
-  logic sel_indicative, sel_port_failed, sel_cod, sel_mailbox_ctrl;
+  logic sel_indicative, sel_port_failed, sel_cod, sel_seq_low, sel_seq_high;
+  logic sel_mailbox_ctrl;
 
   assign sel_id           = (address == RegId);
   assign sel_status       = (address == RegStatus);
@@ -164,6 +191,8 @@ module crl_control_regs #(
   assign sel_indicative   = (address == RegIndicative);
   assign sel_port_failed  = (address == RegPortFailed);
   assign sel_cod          = (address == RegCodRequest);
+  assign sel_seq_low      = (address == RegReplaySeqLow);
+  assign sel_seq_high     = (address == RegReplaySeqHigh);
   assign sel_mailbox_ctrl = (address == RegMailboxCtrl);
 
   logic mapped;
@@ -173,9 +202,10 @@ module crl_control_regs #(
                      sel_future | sel_idle | sel_timeout | sel_ring_low | sel_ring_high |
                      sel_ring_size | sel_host_read | sel_write_ptr | sel_commit_ptr |
                      sel_journal | sel_replay | sel_replay_begin | sel_replay_end |
-                     sel_indicative | sel_port_failed | sel_cod | sel_mailbox_ctrl |
-                     in_mailbox | in_counters;
-  assign read_only = sel_id | sel_status | sel_write_ptr | sel_commit_ptr | in_counters;
+                     sel_indicative | sel_port_failed | sel_cod | sel_seq_low |
+                     sel_seq_high | sel_mailbox_ctrl | in_mailbox | in_counters;
+  assign read_only = sel_id | sel_status | sel_write_ptr | sel_commit_ptr | sel_seq_low |
+                     sel_seq_high | in_counters;
 
   // --------------------------------------------------------------------------
   // Settings registers
@@ -282,7 +312,7 @@ module crl_control_regs #(
     settings_o.replay_begin        = replay_begin_q;
     settings_o.replay_end          = replay_end_q;
     settings_o.port_timeout        = timeout_q;
-    settings_o.indicative_interval = indicative_q;
+    settings_o.indicative_interval = Cfg.EnAuction ? indicative_q : '0;
   end
 
   // --------------------------------------------------------------------------
@@ -337,48 +367,63 @@ module crl_control_regs #(
   // Counters
   // --------------------------------------------------------------------------
 
-  // Each counter carries into its high word one cycle late, which keeps the
-  // add at 32 bits. Reads add the pending carry back in.
+  // Events are decoded into one bit per counter and registered first, so the
+  // counters see a plain increment. Each counter carries into its high word
+  // one cycle late, which keeps the add at 32 bits, and reads add the pending
+  // carry back in.
+  logic [NumCounters-1:0]       event_bits;
+  logic [NumCounters-1:0]       event_bits_q;
   logic [NumCounters-1:0][31:0] count_low_q;
   logic [NumCounters-1:0][31:0] count_high_q;
   logic [NumCounters-1:0]       carry_q;
-  logic [NumCounters-1:0]       event_bits;
 
-  // Counter 0 is the first field of crl_events_t, its most significant bit
+  always_comb begin
+    event_bits     = '0;
+    event_bits[0]  = events_i.ingress_accept;
+    event_bits[1]  = events_i.ingress_reject;
+    event_bits[2]  = events_i.ingress_duplicate;
+    event_bits[3]  = events_i.ingress_throttled;
+    event_bits[4]  = events_i.heartbeat;
+    event_bits[5]  = events_i.late_frame;
+    event_bits[6]  = events_i.release_msg;
+    event_bits[7]  = events_i.front_reject;
+    event_bits[8]  = events_i.fill;
+    event_bits[9]  = events_i.retire_msg;
+    event_bits[10] = events_i.report_drop;
+    event_bits[11] = events_i.feed_event;
+    event_bits[12] = events_i.journal_retry;
+    event_bits[13] = events_i.replay_mismatch;
+    for (int reason = 1; reason <= NumReasons; reason++) begin
+      event_bits[ReasonFirst+reason-1] = events_i.ingress_reject &
+                                         (events_i.ingress_reason == 8'(reason));
+    end
+    for (int port = 0; port < NumPorts; port++) begin
+      event_bits[PortFirst+2*port]   = events_i.ingress_accept &
+                                       (events_i.ingress_port == PortW'(port));
+      event_bits[PortFirst+2*port+1] = events_i.ingress_reject &
+                                       (events_i.ingress_port == PortW'(port));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_bits_q <= '0;
+    end else begin
+      event_bits_q <= event_bits;
+    end
+  end
+
   for (genvar counter = 0; counter < NumCounters; counter++) begin : gen_counter
-    assign event_bits[counter] = events_i[NumCounters-1-counter];
-
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         count_low_q[counter]  <= '0;
         count_high_q[counter] <= '0;
         carry_q[counter]      <= 1'b0;
       end else begin
-        count_low_q[counter]  <= count_low_q[counter] + 32'(event_bits[counter]);
-        carry_q[counter]      <= event_bits[counter] & (count_low_q[counter] == '1);
+        count_low_q[counter]  <= count_low_q[counter] + 32'(event_bits_q[counter]);
+        carry_q[counter]      <= event_bits_q[counter] & (count_low_q[counter] == '1);
         count_high_q[counter] <= count_high_q[counter] + 32'(carry_q[counter]);
       end
-    end
-  end
-
-  logic [             31:0] live_high;
-  logic [             31:0] snapshot_q;
-  logic [CounterIndexW-1:0] snapshot_index_q;
-  logic                     snapshot_valid_q;
-  logic                     low_read;
-
-  assign live_high = count_high_q[counter_index] + 32'(carry_q[counter_index]);
-  assign low_read  = access & !apb_req_i.pwrite & in_counters & !counter_high;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      snapshot_q       <= '0;
-      snapshot_index_q <= '0;
-      snapshot_valid_q <= 1'b0;
-    end else if (low_read) begin
-      snapshot_q       <= live_high;
-      snapshot_index_q <= counter_index;
-      snapshot_valid_q <= 1'b1;
     end
   end
 
@@ -444,18 +489,46 @@ module crl_control_regs #(
   // Read data and response
   // --------------------------------------------------------------------------
 
-  logic [31:0] status;
-  logic [31:0] rdata;
+  // Counter snapshot
+  logic [             31:0] snapshot_q;
+  logic [CounterIndexW-1:0] snapshot_index_q;
+  logic                     snapshot_valid_q;
+  logic                     low_read;
+  logic [             31:0] read_high_q;
+  logic                     read_high_carry_q;
 
-  always_comb begin
-    status                 = '0;
-    status[StInitDone]     = ready_i;
-    status[StJrnStopped]   = journal_stopped_i;
-    status[StReplayActive] = replay_mode_q;
-    status[StDiverged]     = diverged_q;
-    status[StMailboxFull]  = mailbox_full_q;
+  assign low_read = access & !apb_req_i.pwrite & in_counters & !counter_high;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snapshot_q       <= '0;
+      snapshot_index_q <= '0;
+      snapshot_valid_q <= 1'b0;
+    end else if (low_read) begin
+      snapshot_q       <= read_high_q + 32'(read_high_carry_q);
+      snapshot_index_q <= counter_index;
+      snapshot_valid_q <= 1'b1;
+    end
   end
 
+  logic [31:0] status;
+  logic [31:0] rdata;
+  logic        snapshot_hit;
+
+  always_comb begin
+    status                  = '0;
+    status[StInitDone]      = ready_i;
+    status[StJrnStopped]    = journal_stopped_i;
+    status[StReplayActive]  = replay_mode_q;
+    status[StDiverged]      = diverged_q;
+    status[StMailboxFull]   = mailbox_full_q;
+    status[StReplayRunning] = replay_active_i;
+  end
+
+  assign snapshot_hit = snapshot_valid_q && (snapshot_index_q == counter_index);
+
+  // The high word of a counter leaves out the pending carry here; it is added
+  // from the registered copy in the access phase.
   always_comb begin
     rdata = '0;
     unique case (1'b1)
@@ -477,28 +550,53 @@ module crl_control_regs #(
       sel_replay:       rdata = {30'd0, replay_outputs_q, replay_mode_q};
       sel_replay_begin: rdata = replay_begin_q;
       sel_replay_end:   rdata = replay_end_q;
-      sel_indicative:   rdata = indicative_q;
+      sel_indicative:   rdata = Cfg.EnAuction ? indicative_q : '0;
       sel_port_failed:  rdata = 32'(port_failed_i);
+      sel_seq_low:      rdata = replay_seq_i[31:0];
+      sel_seq_high:     rdata = replay_seq_i[63:32];
       sel_mailbox_ctrl: rdata = 32'(mailbox_full_q) << MbxFull;
       in_mailbox:       rdata = mailbox_data_q[mailbox_index];
       in_counters: begin
         if (!counter_high) begin
           rdata = count_low_q[counter_index];
-        end else if (snapshot_valid_q && snapshot_index_q == counter_index) begin
+        end else if (snapshot_hit) begin
           rdata = snapshot_q;
         end else begin
-          rdata = live_high;
+          rdata = count_high_q[counter_index];
         end
       end
       default:          rdata = '0;
     endcase
   end
 
+  logic [31:0] read_data_q;
+  logic        read_carry_q;
+  logic        read_mapped_q;
+  logic        read_only_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_data_q       <= '0;
+      read_carry_q      <= 1'b0;
+      read_high_q       <= '0;
+      read_high_carry_q <= 1'b0;
+      read_mapped_q     <= 1'b0;
+      read_only_q       <= 1'b0;
+    end else if (apb_req_i.psel) begin
+      read_data_q       <= rdata;
+      read_carry_q      <= in_counters & counter_high & !snapshot_hit & carry_q[counter_index];
+      read_high_q       <= count_high_q[counter_index];
+      read_high_carry_q <= carry_q[counter_index];
+      read_mapped_q     <= mapped;
+      read_only_q       <= read_only;
+    end
+  end
+
   always_comb begin
     apb_rsp_o = '0;
     apb_rsp_o.pready = alive_q;
-    apb_rsp_o.prdata = (access && !apb_req_i.pwrite) ? rdata : '0;
-    apb_rsp_o.pslverr = access & (!mapped | (apb_req_i.pwrite & read_only) |
+    apb_rsp_o.prdata = (access && !apb_req_i.pwrite) ? read_data_q + 32'(read_carry_q) : '0;
+    apb_rsp_o.pslverr = access & (!read_mapped_q | (apb_req_i.pwrite & read_only_q) |
                                   (doorbell & doorbell_refused) | (cod_write & cod_refused));
   end
 
@@ -546,9 +644,13 @@ module crl_control_regs #(
         sel_indicative,
         sel_port_failed,
         sel_cod,
+        sel_seq_low,
+        sel_seq_high,
         sel_mailbox_ctrl,
         in_mailbox,
-        in_counters
+        in_global,
+        in_reasons,
+        in_port_counts
       }
   ));
 `endif

@@ -108,11 +108,21 @@ module crl_ingress #(
   logic                                          retire_pop;
   logic              [$clog2(RetireDepth+1)-1:0] retire_count;
 
+  // Frames written into the mailbox come from the control port and never
+  // passed the session checks, so replay leaves their session alone.
+  /* verilator lint_off UNUSEDSIGNAL */  // only the port of the sequencer flags is read
+  crl_seq_flags_t                                retire_flags;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                          retire_from_gateway;
+
+  assign retire_flags = crl_seq_flags_t'(retire_i.frame.header.flags);
+  assign retire_from_gateway = 32'(retire_flags.port) < NumPorts;
+
   assign retire_define = crl_body_session_t'(retire_i.frame.body);
   assign retire_is_define = retire_i.frame.header.msg_type == MsgSessionDefine &&
                             retire_i.result.kind == ResAdminAck &&
                             32'(retire_define.session) < Cfg.NumSessions;
-  assign retire_is_replay = settings_i.replay_mode &&
+  assign retire_is_replay = settings_i.replay_mode && retire_from_gateway &&
                             (retire_i.frame.header.msg_type == MsgNewOrder ||
                              retire_i.frame.header.msg_type == MsgCancel ||
                              retire_i.frame.header.msg_type == MsgModify ||
@@ -120,11 +130,12 @@ module crl_ingress #(
                             retire_i.frame.header.session_seq != '0 &&
                             32'(retire_i.frame.header.session) < Cfg.NumSessions;
 
-  // Only a disconnect generates a mass cancel with session_seq 0, and the
-  // session was disabled at ingress when it did.
-  assign retire_is_down = settings_i.replay_mode &&
-                          retire_i.frame.header.msg_type == MsgMassCancel &&
-                          retire_i.frame.header.session_seq == '0 &&
+  // A disconnect enters the stream as a session-down message or, with
+  // cancel-on-disconnect set, as a mass cancel with session_seq 0.
+  assign retire_is_down = settings_i.replay_mode && retire_from_gateway &&
+                          (retire_i.frame.header.msg_type == MsgSessionDown ||
+                           retire_i.frame.header.msg_type == MsgMassCancel &&
+                           retire_i.frame.header.session_seq == '0) &&
                           32'(retire_i.frame.header.session) < Cfg.NumSessions;
   assign retire_push = retire_valid_i & retire_i.first &
                        (retire_is_define | retire_is_replay | retire_is_down);
@@ -194,6 +205,7 @@ module crl_ingress #(
   logic                                          reject_room;
   logic     [    NumPorts-1:0]                   port_room;
   logic     [    NumPorts-1:0]                   eligible;
+  logic     [    NumPorts-1:0]                   eligible_q;
   logic     [    NumPorts-1:0]                   grant;
   logic     [    PortBits-1:0]                   grant_index;
   logic                                          frame_take;
@@ -211,12 +223,38 @@ module crl_ingress #(
     assign eligible[port]  = pending_valid[port] & port_room[port] & ~cod_in_flight_q & reject_room;
   end
 
+  // The port is picked in the cycle before the issue slot and its frame is
+  // registered, which keeps the room sums, the arbiter and the frame mux off
+  // the path to the session table. Nothing is issued in that cycle, and until
+  // the slot a port can only gain room, so the picked port is still eligible.
+  // The arbiter sees the same requests in both cycles and grants the same port.
+  logic       [NumPorts-1:0] arbiter_request;
+  logic       [PortBits-1:0] pick_index_q;
+  crl_frame_t                pick_frame_q;
+  logic       [         7:0] pick_reason_q;
+
+  assign arbiter_request = issue_slot ? eligible_q : eligible;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eligible_q <= '0;
+    end else begin
+      eligible_q <= eligible;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pick_index_q  <= grant_index;
+    pick_frame_q  <= pending_frame[grant_index];
+    pick_reason_q <= pending_reason[grant_index];
+  end
+
   crl_rr_arb #(
       .NumReq(NumPorts)
   ) u_arbiter (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (eligible),
+      .req_i        (arbiter_request),
       .grant_o      (grant),
       .grant_index_o(grant_index),
       .advance_i    (frame_take)
@@ -224,7 +262,7 @@ module crl_ingress #(
 
   assign retire_pop = issue_slot & retire_op_valid;
   assign cod_take = issue_slot & ~retire_op_valid & cod_pending_q & ~cod_in_flight_q & (&port_room);
-  assign frame_take = issue_slot & ~retire_op_valid & ~cod_take & (eligible != '0);
+  assign frame_take = issue_slot & ~retire_op_valid & ~cod_take & (eligible_q != '0);
   assign op_valid = retire_pop | cod_take | frame_take;
   assign pending_pop = frame_take ? grant : '0;
 
@@ -237,10 +275,10 @@ module crl_ingress #(
       op.session = cod_session_q;
     end else begin
       op.kind    = OpFrame;
-      op.port    = PortW'(grant_index);
-      op.frame   = pending_frame[grant_index];
-      op.reason  = pending_reason[grant_index];
-      op.session = SessionW'(pending_frame[grant_index].header.session);
+      op.port    = PortW'(pick_index_q);
+      op.frame   = pick_frame_q;
+      op.reason  = pick_reason_q;
+      op.session = SessionW'(pick_frame_q.header.session);
     end
   end
 
@@ -447,6 +485,12 @@ module crl_ingress #(
 
   a_closed_while_walking :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !init_done_o |-> rx_rsp_o == '0);
+
+  a_granted_still_eligible :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) frame_take |-> (grant & ~eligible) == '0);
+
+  a_pick_is_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) frame_take |-> grant_index == pick_index_q);
 
   a_reject_valid_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -374,7 +374,7 @@ module crl_ingress_session #(
           reason = RsnWrongPort;
         end else if (down_4) begin
           accept         = 1'b1;
-          inject         = row_q4.cod;
+          inject         = 1'b1;
           new_row.enable = 1'b0;
         end else if (seq_below_q) begin
           duplicate = 1'b1;
@@ -390,7 +390,7 @@ module crl_ingress_session #(
       end
       OpCod: begin
         new_row.enable = 1'b0;
-        inject         = row_q4.enable & row_q4.cod & bound_port_ok;
+        inject         = row_q4.enable & bound_port_ok;
       end
       OpDefine: begin
         new_row          = '0;
@@ -417,15 +417,21 @@ module crl_ingress_session #(
   assign report = (reason != RsnNone) & (reason != RsnUnknownSession) &
                   (32'(frame_4.header.session) < Cfg.NumSessions);
 
+  // Every disconnect enters the stream, so replay disables the same sessions.
+  // Only a session with cancel-on-disconnect set gets a mass cancel.
   always_comb begin
     cancel_body                     = '0;
     cancel_body.instrument          = AllInstruments;
     cancel_frame                    = '0;
-    cancel_frame.header.msg_type    = MsgMassCancel;
     cancel_frame.header.session     = 16'(op_4.session);
     cancel_frame.header.session_seq = '0;
     cancel_frame.timestamp          = (op_4.kind == OpCod) ? bound_stamp_q : frame_4.timestamp;
-    cancel_frame.body               = cancel_body;
+    if (row_q4.cod) begin
+      cancel_frame.header.msg_type = MsgMassCancel;
+      cancel_frame.body            = cancel_body;
+    end else begin
+      cancel_frame.header.msg_type = MsgSessionDown;
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -450,6 +456,8 @@ module crl_ingress_session #(
       events_o.ingress_reject    <= valid_q[4] & (reason != RsnNone);
       events_o.ingress_duplicate <= valid_q[4] & duplicate;
       events_o.ingress_throttled <= valid_q[4] & (reason == RsnThrottled);
+      events_o.ingress_port      <= op_4.port;
+      events_o.ingress_reason    <= valid_q[4] ? reason : RsnNone;
 
       for (int unsigned port = 0; port < NumPorts; port++) begin
         if (valid_q[4] && op_4.kind == OpFrame && accept && 32'(op_4.port) == port) begin

@@ -41,11 +41,13 @@ module crl_journal #(
     output logic            stopped_o,
 
     // Replay
-    output logic                  replay_valid_o,
-    input  logic                  replay_ready_i,
-    output crl_pkg::crl_seq_msg_t replay_msg_o,
-    output logic                  suppress_o,
-    output logic                  replay_divergence_o,
+    output logic                         replay_valid_o,
+    input  logic                         replay_ready_i,
+    output crl_pkg::crl_seq_msg_t        replay_msg_o,
+    output logic                         suppress_o,
+    output logic                         replay_active_o,
+    output logic                         replay_divergence_o,
+    output logic                  [63:0] replay_seq_o,
 
     output crl_pkg::crl_events_t events_o
 );
@@ -161,9 +163,6 @@ module crl_journal #(
   // Replay
   // --------------------------------------------------------------------------
 
-  /* verilator lint_off UNUSEDSIGNAL */  // no port carries the replay-active status yet
-  logic replay_active;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic replay_mismatch;
   logic replay_wait;
 
@@ -183,17 +182,22 @@ module crl_journal #(
       .replay_msg_o  (replay_msg_o),
       .retire_fire_i (retire_valid_o && retire_ready_i),
       .retire_i      (retire_o),
-      .active_o      (replay_active),
+      .active_o      (replay_active_o),
       .divergence_o  (replay_divergence_o),
       .mismatch_o    (replay_mismatch),
       .wait_o        (replay_wait),
+      .seq_o         (replay_seq_o),
       .done_o        (replay_done),
       .end_ptr_o     (replay_end_ptr),
       .record_count_o(replay_record_count),
       .next_gseq_o   (replay_next_gseq)
   );
 
-  assign suppress_o = settings_i.replay_mode && !settings_i.replay_outputs;
+  // Outputs stop after the record that halts replay. That record is offered
+  // to the formatter in the cycle of the compare and still leaves; every
+  // later beat is offered with the divergence flag set and is suppressed.
+  assign suppress_o = settings_i.replay_mode &&
+                      (!settings_i.replay_outputs || replay_divergence_o);
 
   // --------------------------------------------------------------------------
   // Replay retire hold

@@ -29,14 +29,15 @@ module crl_journal_replay #(
 
     // Regenerated results on the retire stream
     input logic                 retire_fire_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // only the result and its first flag are compared
+    /* verilator lint_off UNUSEDSIGNAL */  // the input record and pool bookkeeping are not compared
     input crl_pkg::crl_retire_t retire_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    output logic active_o,
-    output logic divergence_o,
-    output logic mismatch_o,
-    output logic wait_o,
+    output logic        active_o,
+    output logic        divergence_o,
+    output logic        mismatch_o,
+    output logic        wait_o,
+    output logic [63:0] seq_o,
 
     // Ring position at the end of a clean replay, for the writer
     output logic        done_o,
@@ -60,6 +61,7 @@ module crl_journal_replay #(
   localparam int unsigned CompareDepth = 8;
   localparam int unsigned CompareCountW = $clog2(CompareDepth + 1);
   localparam int unsigned RecordCountW = 56;
+  localparam int unsigned PendingW = 8;
   localparam int unsigned UnitW = AxiDataW;
 
   localparam logic [2:0] AxiSizeUnit = 3'(UnitShift);
@@ -72,8 +74,9 @@ module crl_journal_replay #(
   localparam page_unit_t HeaderHighUnit = page_unit_t'(1);
 
   typedef struct packed {
-    crl_jrn_result_t record;
-    logic            first;
+    logic [GseqW-1:0] gseq;
+    crl_jrn_result_t  record;
+    logic             first;
   } expected_t;
 
   // --------------------------------------------------------------------------
@@ -94,12 +97,16 @@ module crl_journal_replay #(
   ptr_t parse_ptr_q;
   logic [ReadCountW-1:0] outstanding_q;
   logic compare_valid;
+  logic [PendingW-1:0] pending_q;
+  logic orphan;
 
-  assign start  = !active_q && ready_i && settings_i.replay_mode && settings_i.replay_start;
+  assign start = !active_q && ready_i && settings_i.replay_mode && settings_i.replay_start;
 
   // A divergence or read error halts fetch and injection at once, but the
-  // unit stays active until every read already issued has returned.
-  assign finish = active_q && (halted_q ? (outstanding_q == '0) : (parse_done && !compare_valid));
+  // unit stays active until every read already issued has returned. A clean
+  // replay ends once every injected message has retired.
+  assign finish = active_q && (halted_q ? (outstanding_q == '0) :
+                               (parse_done && !compare_valid && pending_q == '0));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -116,7 +123,7 @@ module crl_journal_replay #(
       end else if (finish) begin
         active_q <= 1'b0;
       end
-      if (active_q && (mismatch || read_error)) begin
+      if (active_q && (mismatch || orphan || read_error)) begin
         halted_q     <= 1'b1;
         divergence_q <= 1'b1;
       end
@@ -149,7 +156,7 @@ module crl_journal_replay #(
   assign fetch_beats = BurstCountW'((page_left < ptr_t'(MaxBurst)) ? page_left : ptr_t'(MaxBurst));
 
   // Reads are issued only with room in the read queue for every beat,
-  // because r_ready is held high.
+  // because r_ready is held high while replay is active.
   assign ar_load = active_q && !halted_q && !fetch_done && fetch_fresh_q &&
                    (32'(outstanding_q) + 32'(read_count) + 32'(fetch_beats_q) <= ReadDepth) &&
                    (!ar_valid_q || axi_rsp_i.ar_ready);
@@ -271,6 +278,7 @@ module crl_journal_replay #(
   // before the replay range and are skipped.
   assign compare_push       = unit_pop && unit_is_result && synced_q;
 
+  assign expected_in.gseq   = next_gseq_q - 1'b1;
   assign expected_in.record = unit_data;
   assign expected_in.first  = after_input_q;
 
@@ -284,7 +292,7 @@ module crl_journal_replay #(
       next_gseq_q    <= '0;
       msg_valid_q    <= 1'b0;
     end else begin
-      if (replay_ready_i) begin
+      if (replay_ready_i || start) begin
         msg_valid_q <= 1'b0;
       end
       if (msg_load) begin
@@ -329,7 +337,8 @@ module crl_journal_replay #(
     end
   end
 
-  assign replay_valid_o = msg_valid_q;
+  // A message parsed before a halt is never injected
+  assign replay_valid_o = msg_valid_q && !halted_q;
   assign replay_msg_o   = msg_q;
 
   // --------------------------------------------------------------------------
@@ -370,12 +379,66 @@ module crl_journal_replay #(
   end
 
   // A regenerated result with nothing journaled to meet it is a divergence
-  // too. The retire stream is held on wait_o, so this is only reached by a
-  // beat that was already presented when replay started.
+  // too. The retire stream is held on wait_o until the parser has read the
+  // whole range, so this is reached by an extra result at the end of the
+  // range or by a beat already presented when replay started.
   assign compare_pop = retire_fire_i && active_q && !halted_q && compare_valid;
   assign mismatch    = retire_fire_i && active_q && !halted_q &&
                        (!compare_valid || expected.record != regenerated ||
-                        expected.first != retire_i.first);
+                        expected.first != retire_i.first || expected.gseq != retire_i.gseq);
+
+  // A journaled result left over once every injected message has retired
+  // was never regenerated.
+  assign orphan = active_q && !halted_q && compare_valid && pending_q == '0;
+
+  // Messages parsed and not yet retired
+  logic retire_end;
+
+  assign retire_end = retire_fire_i && active_q && !halted_q && retire_i.last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+    end else if (start) begin
+      pending_q <= '0;
+    end else begin
+      pending_q <= pending_q + PendingW'(msg_load) - PendingW'(retire_end);
+    end
+  end
+
+  // Sequence number of the last message retired in replay, or of the one
+  // whose result diverged. A missing or extra result meets a record of the
+  // neighbouring message, so the lower of the two numbers is kept, one cycle
+  // after the mismatch.
+  logic [GseqW-1:0] seq_q;
+  logic [GseqW-1:0] seq_other_q;
+  logic             seq_settle_q;
+  logic             seq_other_lower;
+
+  assign seq_other_lower = $signed(seq_other_q[31:0] - seq_q[31:0]) < 0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_q        <= '0;
+      seq_other_q  <= '0;
+      seq_settle_q <= 1'b0;
+    end else begin
+      seq_settle_q <= 1'b0;
+      if (active_q && !halted_q) begin
+        if (mismatch) begin
+          seq_q        <= retire_i.gseq;
+          seq_other_q  <= compare_valid ? expected.gseq : retire_i.gseq;
+          seq_settle_q <= 1'b1;
+        end else if (orphan) begin
+          seq_q <= expected.gseq;
+        end else if (retire_fire_i) begin
+          seq_q <= retire_i.gseq;
+        end
+      end else if (seq_settle_q && seq_other_lower) begin
+        seq_q <= seq_other_q;
+      end
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Outputs
@@ -390,13 +453,14 @@ module crl_journal_replay #(
     axi_req_o.ar.size  = AxiSizeUnit;
     axi_req_o.ar.burst = AxiBurstIncr;
     axi_req_o.ar.cache = AxiCacheRead;
-    axi_req_o.r_ready  = 1'b1;
+    axi_req_o.r_ready  = active_q;
   end
 
   assign active_o       = active_q;
   assign divergence_o   = divergence_q;
-  assign mismatch_o     = active_q && !halted_q && (mismatch || read_error);
-  assign wait_o         = active_q && !halted_q && !compare_valid;
+  assign mismatch_o     = active_q && !halted_q && (mismatch || orphan || read_error);
+  assign wait_o         = active_q && !halted_q && !compare_valid && !parse_done;
+  assign seq_o          = seq_q;
   assign done_o         = finish && !halted_q;
   assign end_ptr_o      = parse_ptr_q;
   assign record_count_o = record_count_q;
@@ -423,9 +487,13 @@ module crl_journal_replay #(
 
   a_replay_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    replay_valid_o && !replay_ready_i |=> replay_valid_o && $stable(
+    replay_valid_o && !replay_ready_i |=> halted_q || replay_valid_o && $stable(
       replay_msg_o
   ));
+
+  a_pending_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(retire_end && pending_q == '0 && !msg_load));
 
   a_burst_in_page :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -511,7 +511,7 @@ module crl_journal_writer #(
   desc_index_t                resp_index;
   logic        [DescPtrW-1:0] issued_count;
 
-  assign b_fire    = axi_rsp_i.b_valid;
+  assign b_fire    = axi_rsp_i.b_valid & ready_i;
   assign b_error   = axi_rsp_i.b_resp[1];
   assign head_desc = desc_q[head_q[DescIndexW-1:0]];
   assign commit    = (head_q != tail_q) && desc_ok_q[head_q[DescIndexW-1:0]];
@@ -627,7 +627,7 @@ module crl_journal_writer #(
     axi_req_o.w_data   = w_out.data;
     axi_req_o.w_strb   = '1;
     axi_req_o.w_last   = w_out.last;
-    axi_req_o.b_ready  = 1'b1;
+    axi_req_o.b_ready  = ready_i;
   end
 
   assign write_ptr_o    = write_ptr_q;

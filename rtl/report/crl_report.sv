@@ -98,14 +98,41 @@ module crl_report #(
   // Retire queue
   // --------------------------------------------------------------------------
 
+  // Suppression is taken when a beat is first offered and held with it, so a
+  // change of the replay settings or a replay divergence acts from the next
+  // retired result on, whatever the queue holds.
+  typedef struct packed {
+    logic        suppress;
+    crl_retire_t beat;
+  } queued_t;
+
   logic                                    head_valid;
   logic                                    head_pop;
+  queued_t                                 queue_in;
+  queued_t                                 queue_out;
   crl_retire_t                             head;
   logic                                    retire_queue_ready;
   logic        [$clog2(RetireDepth+1)-1:0] unused_retire_count;
 
+  logic                                    offer_waiting_q;
+  logic                                    offer_suppress_q;
+
+  assign queue_in.suppress = offer_waiting_q ? offer_suppress_q : suppress_i;
+  assign queue_in.beat     = retire_i;
+  assign head              = queue_out.beat;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_waiting_q  <= 1'b0;
+      offer_suppress_q <= 1'b0;
+    end else begin
+      offer_waiting_q  <= retire_valid_i & !retire_ready_o;
+      offer_suppress_q <= queue_in.suppress;
+    end
+  end
+
   crl_fifo #(
-      .T    (crl_retire_t),
+      .T    (queued_t),
       .Depth(RetireDepth)
   ) u_retire_queue (
       .clk_i      (clk_i),
@@ -113,10 +140,10 @@ module crl_report #(
       .flush_i    (1'b0),
       .in_valid_i (retire_valid_i & !walking_q),
       .in_ready_o (retire_queue_ready),
-      .in_data_i  (retire_i),
+      .in_data_i  (queue_in),
       .out_valid_o(head_valid),
       .out_ready_i(head_pop),
-      .out_data_o (head),
+      .out_data_o (queue_out),
       .count_o    (unused_retire_count)
   );
 
@@ -277,7 +304,7 @@ module crl_report #(
       s1_feed_valid_q   <= map_feed_valid;
       s1_feed_q         <= map_feed;
       s1_units_q        <= head.journal_units;
-      s1_suppress_q     <= suppress_i;
+      s1_suppress_q     <= queue_out.suppress;
     end
   end
 
@@ -309,9 +336,12 @@ module crl_report #(
   logic                       feed_go;
   logic                       s2_done;
 
+  // Stage 2 takes a beat only when it is empty. The port arbitration then
+  // never reaches the table reads and the stage 1 enables in the same cycle,
+  // at the cost of one idle cycle per beat, which is still twice the op rate.
   assign s2_done  = s2_valid_q & (!first_pending_q | first_go) &
                     (!second_pending_q | second_go) & (!feed_pending_q | feed_go);
-  assign s2_ready = !s2_valid_q | s2_done;
+  assign s2_ready = !s2_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -325,6 +355,9 @@ module crl_report #(
       second_pending_q <= s1_advance & s1_second_valid_q;
       feed_pending_q   <= s1_advance & s1_feed_valid_q;
     end else begin
+      if (s2_done) begin
+        s2_valid_q <= 1'b0;
+      end
       if (first_go) begin
         first_pending_q <= 1'b0;
       end
@@ -446,16 +479,19 @@ module crl_report #(
   assign first_discard  = s2_suppress_q | !first_bound_q | first_failed;
   assign second_discard = s2_suppress_q | !second_bound_q | second_failed;
 
-  // Ports that retire traffic wants this cycle
-  logic [NumPorts-1:0] retire_wants;
+  // Ports that stage 2 holds a report for. The claim is taken from registers
+  // alone and ignores the durable hold and discards, which keeps the reject
+  // arbitration short. A claim that is not used only delays a reject by the
+  // one cycle after which the reject wins its turn.
+  logic [NumPorts-1:0] retire_claims;
 
   always_comb begin
-    retire_wants = '0;
-    if (s2_valid_q && committed && first_pending_q && !first_discard) begin
-      retire_wants[first_port_q] = 1'b1;
+    retire_claims = '0;
+    if (first_pending_q) begin
+      retire_claims[first_port_q] = 1'b1;
     end
-    if (s2_valid_q && committed && second_pending_q && !second_discard) begin
-      retire_wants[second_port_q] = 1'b1;
+    if (second_pending_q) begin
+      retire_claims[second_port_q] = 1'b1;
     end
   end
 
@@ -478,7 +514,7 @@ module crl_report #(
       if (reject_discard) begin
         reject_ready_o = drop_room;
       end else begin
-        reject_ready_o = port_ready[reject_port] & (reject_turn_q | !retire_wants[reject_port]);
+        reject_ready_o = port_ready[reject_port] & (reject_turn_q | !retire_claims[reject_port]);
       end
     end
   end

@@ -36,6 +36,7 @@ module crl_report_map #(
   logic           [31:0] sell_id;
   logic           [ 7:0] side_flags;
   crl_report_t           report_base;
+  crl_report_t           decrement_report;
   crl_feed_t             feed_base;
 
   assign result = retire_i.result;
@@ -67,6 +68,18 @@ module crl_report_map #(
     feed_base.order_id     = result.order_id;
     feed_base.price        = result.price;
     feed_base.flags        = side_flags;
+  end
+
+  // Aggressor side of a self-trade decrement
+  always_comb begin
+    decrement_report               = report_base;
+    decrement_report.report_type   = RptCancelled;
+    decrement_report.reason        = RsnSelfTrade;
+    decrement_report.session       = contra_session;
+    decrement_report.session_seq   = request_seq;
+    decrement_report.body.order_id = result.contra_id;
+    decrement_report.body.quantity = result.quantity;
+    decrement_report.body.leaves   = result.contra_leaves;
   end
 
   // --------------------------------------------------------------------------
@@ -124,6 +137,8 @@ module crl_report_map #(
         first_o.session_seq   = order_seq;
         first_o.body.order_id = result.order_id;
         first_o.body.quantity = result.quantity;
+        second_valid_o        = result.flags.stp_contra;
+        second_o              = decrement_report;
         feed_valid_o          = result.flags.was_resting;
         feed_o.event_type     = FeedDelete;
         feed_o.quantity       = result.display;
@@ -137,6 +152,8 @@ module crl_report_map #(
         first_o.body.order_id = result.order_id;
         first_o.body.quantity = result.quantity;
         first_o.body.leaves   = result.leaves;
+        second_valid_o        = result.flags.stp_contra;
+        second_o              = decrement_report;
         feed_valid_o          = (result.quantity != '0);
         feed_o.event_type     = FeedReduce;
         feed_o.quantity       = result.quantity;

@@ -31,10 +31,16 @@ module tb_crl_control;
     return cfg;
   endfunction
 
+`ifdef TB_CFG_LEAN
+  localparam crl_cfg_t Cfg = CfgLean;
+`else
   localparam crl_cfg_t Cfg = test_cfg();
+`endif
   localparam int unsigned NumPorts = Cfg.NumPorts;
   localparam int unsigned NumSessions = Cfg.NumSessions;
-  localparam int unsigned NumCounters = $bits(crl_events_t);
+  localparam int unsigned NumGlobal = 14;
+  localparam int unsigned NumReasons = 8;
+  localparam int unsigned NumCounters = NumGlobal + NumReasons + 2 * NumPorts;
   localparam int unsigned WatchdogCycles = 1_000_000;
 
   // ----------------------------------------------------------------------------
@@ -74,7 +80,9 @@ module tb_crl_control;
   logic          [        31:0] write_ptr;
   logic          [        31:0] commit_ptr;
   logic                         journal_stopped;
+  logic                         replay_active;
   logic                         replay_divergence;
+  logic          [        63:0] replay_seq;
   crl_events_t                  events;
   logic                         irq;
 
@@ -105,7 +113,9 @@ module tb_crl_control;
       .write_ptr_i        (write_ptr),
       .commit_ptr_i       (commit_ptr),
       .journal_stopped_i  (journal_stopped),
+      .replay_active_i    (replay_active),
       .replay_divergence_i(replay_divergence),
+      .replay_seq_i       (replay_seq),
       .events_i           (events),
       .irq_o              (irq)
   );
@@ -245,26 +255,87 @@ module tb_crl_control;
     end
   end
 
-  // Event pulses and the reference count of each counter
+  // Event pulses and the reference count of each counter. Counter k of the
+  // global block is the k-th one-bit field of crl_events_t. Reason counter r
+  // follows the global ones and the accepted and rejected pair of port p
+  // follows the reasons.
   crl_events_t random_events = '0;
   crl_events_t manual_events = '0;
 
   assign events = random_events | manual_events;
 
+  function automatic logic [NumGlobal-1:0] global_bits(crl_events_t value);
+    return {
+      value.replay_mismatch,
+      value.journal_retry,
+      value.feed_event,
+      value.report_drop,
+      value.retire_msg,
+      value.fill,
+      value.front_reject,
+      value.release_msg,
+      value.late_frame,
+      value.heartbeat,
+      value.ingress_throttled,
+      value.ingress_duplicate,
+      value.ingress_reject,
+      value.ingress_accept
+    };
+  endfunction
+
   always @(negedge clk) begin
-    random_events <= '0;
+    crl_events_t value;
+    value = '0;
     if (rst_n && event_percent != 0) begin
-      for (int counter = 0; counter < NumCounters; counter++) begin
-        random_events[NumCounters-1-counter] <= ($urandom_range(0, 99) < event_percent);
+      value.ingress_accept    = ($urandom_range(0, 99) < event_percent);
+      value.ingress_reject    = ($urandom_range(0, 99) < event_percent);
+      value.ingress_duplicate = ($urandom_range(0, 99) < event_percent);
+      value.ingress_throttled = ($urandom_range(0, 99) < event_percent);
+      value.heartbeat         = ($urandom_range(0, 99) < event_percent);
+      value.late_frame        = ($urandom_range(0, 99) < event_percent);
+      value.release_msg       = ($urandom_range(0, 99) < event_percent);
+      value.front_reject      = ($urandom_range(0, 99) < event_percent);
+      value.fill              = ($urandom_range(0, 99) < event_percent);
+      value.retire_msg        = ($urandom_range(0, 99) < event_percent);
+      value.report_drop       = ($urandom_range(0, 99) < event_percent);
+      value.feed_event        = ($urandom_range(0, 99) < event_percent);
+      value.journal_retry     = ($urandom_range(0, 99) < event_percent);
+      value.replay_mismatch   = ($urandom_range(0, 99) < event_percent);
+      value.ingress_port      = PortW'($urandom_range(0, NumPorts));
+      value.ingress_reason    = 8'($urandom_range(0, NumReasons + 1));
+    end
+    random_events <= value;
+  end
+
+  always @(posedge clk) begin
+    logic [NumGlobal-1:0] bits;
+    bits = global_bits(events);
+    if (rst_n) begin
+      for (int counter = 0; counter < NumGlobal; counter++) begin
+        if (bits[counter]) model_count[counter]++;
+      end
+      if (events.ingress_reject && events.ingress_reason >= 1 &&
+          events.ingress_reason <= NumReasons) begin
+        model_count[NumGlobal+events.ingress_reason-1]++;
+      end
+      if (events.ingress_port < NumPorts) begin
+        if (events.ingress_accept) begin
+          model_count[NumGlobal+NumReasons+2*events.ingress_port]++;
+        end
+        if (events.ingress_reject) begin
+          model_count[NumGlobal+NumReasons+2*events.ingress_port+1]++;
+        end
       end
     end
   end
 
-  always @(posedge clk) begin
-    for (int counter = 0; counter < NumCounters; counter++) begin
-      if (rst_n && events[NumCounters-1-counter]) model_count[counter]++;
+  function automatic logic [15:0] counter_address(int counter);
+    if (counter < NumGlobal) return 16'(crl_reg_offset("COUNTER_BASE") + 8 * counter);
+    if (counter < NumGlobal + NumReasons) begin
+      return 16'(crl_reg_offset("REASON_BASE") + 8 * (counter - NumGlobal));
     end
-  end
+    return 16'(crl_reg_offset("PORT_COUNT_BASE") + 8 * (counter - NumGlobal - NumReasons));
+  endfunction
 
   // ----------------------------------------------------------------------------
   // Reset
@@ -281,7 +352,9 @@ module tb_crl_control;
     write_ptr         = '0;
     commit_ptr        = '0;
     journal_stopped   = 1'b0;
+    replay_active     = 1'b0;
     replay_divergence = 1'b0;
+    replay_seq        = '0;
   endtask
 
   // Releases reset with an APB setup phase in the same cycle, so the first
@@ -333,9 +406,13 @@ module tb_crl_control;
         "INDICATIVE",
         "PORT_FAILED",
         "COD_REQUEST",
+        "REPLAY_SEQ_LOW",
+        "REPLAY_SEQ_HIGH",
         "MAILBOX_CTRL",
         "MAILBOX_DATA0",
-        "COUNTER_BASE"
+        "COUNTER_BASE",
+        "REASON_BASE",
+        "PORT_COUNT_BASE"
     };
     logic [15:0] addresses[$] = '{
         RegId,
@@ -359,9 +436,13 @@ module tb_crl_control;
         RegIndicative,
         RegPortFailed,
         RegCodRequest,
+        RegReplaySeqLow,
+        RegReplaySeqHigh,
         RegMailboxCtrl,
         RegMailboxData,
-        RegCounterBase
+        RegCounterBase,
+        RegReasonBase,
+        RegPortCountBase
     };
     foreach (names[index]) begin
       if (reg_address(names[index]) != addresses[index]) begin
@@ -370,8 +451,8 @@ module tb_crl_control;
         errors++;
       end
     end
-    if (crl_counter_count() != NumCounters) begin
-      $error("header lists %0d counters, events carry %0d", crl_counter_count(), NumCounters);
+    if (crl_counter_count() != NumGlobal) begin
+      $error("header lists %0d counters, events carry %0d", crl_counter_count(), NumGlobal);
       errors++;
     end
     if (crl_counter_index(
@@ -437,6 +518,16 @@ module tb_crl_control;
           if (name == "SKEW") value = $urandom_range(0, 10000);
           if (name == "MAILBOX_CTRL") value = '0;
           apb_write(address, value);
+          if (!Cfg.EnAuction && name == "INDICATIVE") begin
+            // A register of a feature left out of the build reads zero
+            check_read(address, '0, name);
+            if (settings.indicative_interval != '0) begin
+              $error("INDICATIVE drives %h in a build without auctions",
+                     settings.indicative_interval);
+              errors++;
+            end
+            continue;
+          end
           check_read(address, value, name);
           if (settings_field(name) != 32'hDEAD_BEEF && settings_field(name) != value) begin
             $error("%s: settings field %h, register %h", name, settings_field(name), value);
@@ -472,15 +563,17 @@ module tb_crl_control;
   task automatic check_unmapped();
     logic [15:0] holes[$] = '{
         16'h0002,
-        16'h0054,
-        16'h0058,
+        16'h0056,
         16'h005C,
         16'h0064,
         16'h007C,
         16'h00A0,
         16'h00FC,
         16'h0170,
-        16'h0200,
+        16'h01FC,
+        16'h0240,
+        16'h03FC,
+        16'(16'h0400 + 16 * NumPorts),
         16'h8000,
         16'hFFFC
     };
@@ -495,57 +588,76 @@ module tb_crl_control;
   // Counters
   // ----------------------------------------------------------------------------
 
-  task automatic read_counter(int counter, output logic [63:0] value, output int unsigned expected);
+  task automatic read_counter(int counter, output logic [63:0] value);
     logic [31:0] low;
     logic [31:0] high;
-    // The model count settles with the access phase; sample it there
-    apb_req.psel    = 1'b1;
-    apb_req.penable = 1'b0;
-    apb_req.pwrite  = 1'b0;
-    apb_req.paddr   = 16'(crl_reg_offset("COUNTER_BASE") + 8 * counter);
-    apb_req.pstrb   = '0;
-    @(negedge clk);
-    apb_req.penable = 1'b1;
-    #1;
-    expected = model_count[counter];
-    low = apb_rsp.prdata;
-    @(negedge clk);
-    apb_req.psel    = 1'b0;
-    apb_req.penable = 1'b0;
-    apb_read(16'(crl_reg_offset("COUNTER_BASE") + 8 * counter + 4), high);
+    apb_read(counter_address(counter), low);
+    apb_read(counter_address(counter) + 16'd4, high);
     value = {high, low};
   endtask
 
+  // Events run, stop and settle before every round of reads. A high word read
+  // after the low word of another counter returns that counter's live value.
   task automatic test_counters();
     logic [63:0] value;
-    int unsigned expected;
+    logic [31:0] high;
     for (int counter = 0; counter < NumCounters; counter++) model_count[counter] = 0;
-    event_percent = 30;
-    repeat (500) @(negedge clk);
-    for (int round = 0; round < 3; round++) begin
+    for (int round = 0; round < 4; round++) begin
+      event_percent = 30;
+      repeat (500) @(negedge clk);
+      event_percent = 0;
+      repeat (4) @(negedge clk);
       for (int counter = 0; counter < NumCounters; counter++) begin
-        read_counter(counter, value, expected);
-        if (value != 64'(expected)) begin
-          $error("counter %0d: read %0d, expected %0d", counter, value, expected);
+        read_counter(counter, value);
+        if (value != 64'(model_count[counter])) begin
+          $error("counter %0d at %h: read %0d, expected %0d", counter, counter_address(counter),
+                 value, model_count[counter]);
           errors++;
         end
       end
     end
-    event_percent = 0;
-    @(negedge clk);
+    for (int counter = NumGlobal; counter < NumCounters; counter++) begin
+      if (model_count[counter] == 0) begin
+        $error("counter %0d at %h never counted", counter, counter_address(counter));
+        errors++;
+      end
+    end
 
     // Carry into the high word and the snapshot of the high word
     force u_dut.u_regs.count_low_q[2] = 32'hFFFF_FFFE;
     @(negedge clk);
     release u_dut.u_regs.count_low_q[2];
     check_read(16'(crl_reg_offset("COUNTER_BASE") + 16), 32'hFFFF_FFFE, "counter 2 low");
-    manual_events[NumCounters-1-2] = 1'b1;
+    manual_events.ingress_duplicate = 1'b1;
     repeat (3) @(negedge clk);
     manual_events = '0;
-    repeat (2) @(negedge clk);
+    repeat (3) @(negedge clk);
     check_read(16'(crl_reg_offset("COUNTER_BASE") + 20), 32'd0, "counter 2 snapshot high");
     check_read(16'(crl_reg_offset("COUNTER_BASE") + 16), 32'd1, "counter 2 low after wrap");
     check_read(16'(crl_reg_offset("COUNTER_BASE") + 20), 32'd1, "counter 2 high after wrap");
+
+    // The carry seen in the very cycle of the read is part of the high word
+    force u_dut.u_regs.count_low_q[2] = 32'hFFFF_FFFF;
+    @(negedge clk);
+    release u_dut.u_regs.count_low_q[2];
+    manual_events.ingress_duplicate = 1'b1;
+    @(negedge clk);
+    manual_events = '0;
+    @(negedge clk);
+    apb_read(16'(crl_reg_offset("COUNTER_BASE") + 8), high);
+    apb_read(16'(crl_reg_offset("COUNTER_BASE") + 20), high);
+    if (high != 32'd2) begin
+      $error("counter 2 high %0d after the second wrap, expected 2", high);
+      errors++;
+    end
+
+    // Replay position and status
+    replay_seq    = 64'h0123_4567_89AB_CDEF;
+    replay_active = 1'b1;
+    check_read(reg_address("REPLAY_SEQ_LOW"), 32'h89AB_CDEF, "REPLAY_SEQ_LOW");
+    check_read(reg_address("REPLAY_SEQ_HIGH"), 32'h0123_4567, "REPLAY_SEQ_HIGH");
+    check_read(reg_address("STATUS"), 32'h21, "STATUS with replay running");
+    replay_active = 1'b0;
   endtask
 
   // ----------------------------------------------------------------------------
@@ -688,11 +800,9 @@ module tb_crl_control;
   // ----------------------------------------------------------------------------
 
   // Reference lists: sessions of each port in order of definition
-  int unsigned list       [   NumPorts] [$];
-  logic        cancel_flag[NumSessions];
+  int unsigned list[NumPorts][$];
 
-  function automatic void model_define(int unsigned session, int unsigned port, logic enable,
-                                       logic cancel);
+  function automatic void model_define(int unsigned session, int unsigned port, logic enable);
     int where[$];
     int unsigned old_port;
     logic was_linked;
@@ -705,7 +815,6 @@ module tb_crl_control;
         old_port   = candidate;
       end
     end
-    cancel_flag[session] = cancel;
     if (was_linked && enable && port < NumPorts && old_port == port) return;
     if (was_linked) begin
       where = list[old_port].find_first_index(item) with (item == session);
@@ -715,7 +824,7 @@ module tb_crl_control;
   endfunction
 
   task automatic define(int unsigned session, int unsigned port, logic enable, logic cancel);
-    model_define(session, port, enable, cancel);
+    model_define(session, port, enable);
     send_retire(session_beat(session, port, enable, cancel));
     repeat (4) @(negedge clk);
   endtask
@@ -731,11 +840,11 @@ module tb_crl_control;
 
   int unsigned walked_sessions = 0;
 
+  // Every session bound to the port is sent, whatever its cancel flag, because
+  // ingress must sequence a session-down message for each of them
   task automatic check_walk(int unsigned port, string trigger);
     int unsigned expected[$];
-    foreach (list[port][index]) begin
-      if (cancel_flag[list[port][index]]) expected.push_back(list[port][index]);
-    end
+    foreach (list[port][index]) expected.push_back(list[port][index]);
     if (cod_seen != expected) begin
       $error("%s walk of port %0d sent %p, expected %p", trigger, port, cod_seen, expected);
       errors++;
@@ -745,7 +854,6 @@ module tb_crl_control;
   endtask
 
   task automatic test_cod_walk();
-    for (int session = 0; session < NumSessions; session++) cancel_flag[session] = 1'b0;
     cod_ready_percent = 60;
 
     for (int round = 0; round < 6; round++) begin

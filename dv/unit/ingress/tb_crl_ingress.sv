@@ -139,17 +139,23 @@ module tb_crl_ingress #(
     crl_port_report_t report;
   } outcome_t;
 
-  session_t           sessions         [NumSessions];
-  logic        [63:0] prev_stamp       [   NumPorts];
-  record_t            received         [   NumPorts] [$];
-  outcome_t           injected         [   NumPorts] [$];
-  outcome_t           predicted_entries[   NumPorts] [$];
-  outcome_t           predicted_rejects[   NumPorts] [$];
+  session_t           sessions          [NumSessions];
+  logic        [63:0] prev_stamp        [   NumPorts];
+  record_t            received          [   NumPorts] [$];
+  outcome_t           injected          [   NumPorts] [$];
+  outcome_t           predicted_entries [   NumPorts] [$];
+  outcome_t           predicted_rejects [   NumPorts] [$];
   int unsigned        model_accepts;
   int unsigned        model_rejects;
   int unsigned        model_duplicates;
   int unsigned        model_throttled;
   int unsigned        model_heartbeats;
+  int unsigned        model_port_accepts[   NumPorts];
+  int unsigned        model_port_rejects[   NumPorts];
+  int unsigned        model_reasons     [        256];
+  int unsigned        seen_port_accepts [   NumPorts];
+  int unsigned        seen_port_rejects [   NumPorts];
+  int unsigned        seen_reasons      [        256];
   int unsigned        seen_accepts;
   int unsigned        seen_rejects;
   int unsigned        seen_duplicates;
@@ -173,11 +179,21 @@ module tb_crl_ingress #(
     model_duplicates = 0;
     model_throttled  = 0;
     model_heartbeats = 0;
-    seen_accepts     = 0;
-    seen_rejects     = 0;
-    seen_duplicates  = 0;
-    seen_throttled   = 0;
-    seen_heartbeats  = 0;
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      model_port_accepts[port] = 0;
+      model_port_rejects[port] = 0;
+      seen_port_accepts[port]  = 0;
+      seen_port_rejects[port]  = 0;
+    end
+    for (int unsigned reason = 0; reason < 256; reason++) begin
+      model_reasons[reason] = 0;
+      seen_reasons[reason]  = 0;
+    end
+    seen_accepts    = 0;
+    seen_rejects    = 0;
+    seen_duplicates = 0;
+    seen_throttled  = 0;
+    seen_heartbeats = 0;
   endtask
 
   function automatic logic gateway_type(logic [7:0] msg_type);
@@ -217,20 +233,25 @@ module tb_crl_ingress #(
       outcome.kind = OutSilent;
     end
     model_rejects++;
+    model_port_rejects[port]++;
+    model_reasons[reason]++;
     if (reason == RsnThrottled) model_throttled++;
     return outcome;
   endfunction
 
-  function automatic crl_frame_t mass_cancel_frame(int unsigned session, logic [63:0] stamp);
+  // A disconnect is sequenced as a mass cancel with cancel-on-disconnect set
+  // and as a bare session-down message otherwise
+  function automatic crl_frame_t disconnect_frame(int unsigned session, logic cod,
+                                                  logic [63:0] stamp);
     crl_frame_t     frame;
     crl_body_mass_t body;
     body                  = '0;
     body.instrument       = AllInstruments;
     frame                 = '0;
-    frame.header.msg_type = MsgMassCancel;
+    frame.header.msg_type = cod ? MsgMassCancel : MsgSessionDown;
     frame.header.session  = 16'(session);
     frame.timestamp       = stamp;
-    frame.body            = body;
+    if (cod) frame.body = body;
     return frame;
   endfunction
 
@@ -278,10 +299,9 @@ module tb_crl_ingress #(
       sessions[session].enable = 1'b0;
       prev_stamp[port] = frame.timestamp;
       model_accepts++;
-      if (state.cod) begin
-        outcome.kind = OutEntry;
-        outcome.entry.frame = mass_cancel_frame(session, frame.timestamp);
-      end
+      model_port_accepts[port]++;
+      outcome.kind = OutEntry;
+      outcome.entry.frame = disconnect_frame(session, state.cod, frame.timestamp);
       return outcome;
     end
 
@@ -313,6 +333,7 @@ module tb_crl_ingress #(
     sessions[session] = state;
     prev_stamp[port]  = frame.timestamp;
     model_accepts++;
+    model_port_accepts[port]++;
     outcome.kind = OutEntry;
     outcome.entry.frame = frame;
     return outcome;
@@ -515,6 +536,20 @@ module tb_crl_ingress #(
       seen_duplicates += events.ingress_duplicate;
       seen_throttled += events.ingress_throttled;
       seen_heartbeats += events.heartbeat;
+      if (events.ingress_accept || events.ingress_reject) begin
+        if (32'(events.ingress_port) >= NumPorts) begin
+          $error("ingress event for port %0d", events.ingress_port);
+          errors++;
+        end else begin
+          seen_port_accepts[events.ingress_port] += events.ingress_accept;
+          seen_port_rejects[events.ingress_port] += events.ingress_reject;
+        end
+      end
+      if (events.ingress_reject) seen_reasons[events.ingress_reason]++;
+      if (!events.ingress_reject && events.ingress_reason != RsnNone) begin
+        $error("ingress reason %h without a reject", events.ingress_reason);
+        errors++;
+      end
     end
   end
 
@@ -570,15 +605,13 @@ module tb_crl_ingress #(
     @(negedge clk);
     cod_valid = 1'b0;
     if (state.enable) begin
+      outcome_t outcome;
       sessions[session].enable = 1'b0;
-      if (state.cod) begin
-        outcome_t outcome;
-        outcome.kind = OutEntry;
-        outcome.entry.heartbeat = 1'b0;
-        outcome.entry.frame = mass_cancel_frame(session, prev_stamp[state.port]);
-        outcome.report = '0;
-        injected[state.port].push_back(outcome);
-      end
+      outcome.kind = OutEntry;
+      outcome.entry.heartbeat = 1'b0;
+      outcome.entry.frame = disconnect_frame(session, state.cod, prev_stamp[state.port]);
+      outcome.report = '0;
+      injected[state.port].push_back(outcome);
     end
     wait_quiet();
   endtask
@@ -883,8 +916,9 @@ module tb_crl_ingress #(
     wait_quiet();
   endtask
 
-  // A replayed mass cancel with session_seq 0 was made by a disconnect, so
-  // it takes its session down again. One session is defined again after.
+  // A replayed mass cancel with session_seq 0 or a replayed session-down
+  // message was made by a disconnect, so it takes its session down again.
+  // One session is defined again after.
   task automatic test_replay_down();
     crl_frame_t frame;
     define_all();
@@ -892,13 +926,18 @@ module tb_crl_ingress #(
     repeat (4) @(negedge clk);
     for (int unsigned session = 0; session < UsedSessions; session++) begin
       logic [31:0] session_seq;
-      session_seq        = (session % 2 == 1) ? 32'd0 : 32'd20 + 32'(session);
-      frame              = make_frame(MsgMassCancel, session, session_seq, now_ns);
-      retire             = '0;
-      retire.frame       = frame;
-      retire.result.kind = ResMassDone;
-      retire.first       = 1'b1;
-      retire_valid       = 1'b1;
+      session_seq = (session % 2 == 1) ? 32'd0 : 32'd20 + 32'(session);
+      retire      = '0;
+      if (session % 4 == 3) begin
+        frame              = disconnect_frame(session, 1'b0, now_ns);
+        retire.result.kind = ResAdminAck;
+      end else begin
+        frame              = make_frame(MsgMassCancel, session, session_seq, now_ns);
+        retire.result.kind = ResMassDone;
+      end
+      retire.frame = frame;
+      retire.first = 1'b1;
+      retire_valid = 1'b1;
       @(negedge clk);
       retire_valid = 1'b0;
       @(negedge clk);
@@ -1097,6 +1136,22 @@ module tb_crl_ingress #(
           seen_accepts, model_accepts, seen_rejects, model_rejects, seen_duplicates,
           model_duplicates, seen_throttled, model_throttled, seen_heartbeats, model_heartbeats);
       errors++;
+    end
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      if (seen_port_accepts[port] != model_port_accepts[port] ||
+          seen_port_rejects[port] != model_port_rejects[port]) begin
+        $error("port %0d events: accept %0d/%0d reject %0d/%0d (seen/model)", port,
+               seen_port_accepts[port], model_port_accepts[port], seen_port_rejects[port],
+               model_port_rejects[port]);
+        errors++;
+      end
+    end
+    for (int unsigned reason = 0; reason < 256; reason++) begin
+      if (seen_reasons[reason] != model_reasons[reason]) begin
+        $error("reason %h events: %0d seen, %0d in the model", reason, seen_reasons[reason],
+               model_reasons[reason]);
+        errors++;
+      end
     end
     $display(
         "tb_crl_ingress: %0d entries, %0d accepts, %0d rejects, %0d duplicates, %0d throttled, %0d heartbeats",

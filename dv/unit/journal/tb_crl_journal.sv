@@ -34,6 +34,13 @@ module tb_crl_journal #(
   localparam int unsigned FullMargin = 96;
   localparam int unsigned MinFree = 16;
 
+  // How the chosen replayed message departs from the journal
+  typedef enum {
+    DivergeChanged,
+    DivergeExtra,
+    DivergeMissing
+  } diverge_e;
+
   logic        clk = 1'b0;
   logic        rst_n = 1'b0;
   int unsigned cycle = 0;
@@ -88,6 +95,7 @@ module tb_crl_journal #(
   logic        [31:0] replay_end = '0;
   int unsigned        release_limit = 0;
   int unsigned        diverge_gseq = 0;
+  diverge_e           diverge_kind = DivergeChanged;
   bit                 replay_wrap = 1'b0;
   int unsigned        halt_bound = 0;
   logic               read_error = 1'b0;
@@ -154,6 +162,14 @@ module tb_crl_journal #(
         ring_size      = 32'h0004_0000;
         replay_outputs = 1'b1;
       end
+      "journal_replay_extra": begin
+        ring_size    = 32'h0004_0000;
+        diverge_kind = DivergeExtra;
+      end
+      "journal_replay_missing": begin
+        ring_size    = 32'h0004_0000;
+        diverge_kind = DivergeMissing;
+      end
       "journal_replay_slow_read": begin
         ring_size       = 32'h0004_0000;
         front_pct       = 60;
@@ -178,9 +194,14 @@ module tb_crl_journal #(
     release_limit = messages;
     if (test_name == "journal_replay" || test_name == "journal_replay_divergence" ||
         test_name == "journal_replay_wrap" || test_name == "journal_replay_read_error" ||
-        test_name == "journal_replay_slow_read") begin
+        test_name == "journal_replay_slow_read" || test_name == "journal_replay_extra" ||
+        test_name == "journal_replay_missing") begin
       release_limit = messages / 2;
-      diverge_gseq  = (test_name == "journal_replay_divergence") ? release_limit / 2 : 0;
+      if (test_name == "journal_replay_divergence" || test_name == "journal_replay_extra") begin
+        diverge_gseq = release_limit / 2;
+      end
+      // A result missing from the last message is found only at the end of the range
+      if (test_name == "journal_replay_missing") diverge_gseq = release_limit;
     end
   end
 
@@ -214,7 +235,9 @@ module tb_crl_journal #(
   logic                       replay_ready;
   crl_seq_msg_t               replay_msg;
   logic                       suppress;
+  logic                       replay_active;
   logic                       replay_divergence;
+  logic            [    63:0] replay_seq;
   crl_events_t                events;
   logic            [    63:0] time_now;
   logic            [    31:0] host_read_ptr;
@@ -263,7 +286,9 @@ module tb_crl_journal #(
       .replay_ready_i     (replay_ready),
       .replay_msg_o       (replay_msg),
       .suppress_o         (suppress),
+      .replay_active_o    (replay_active),
       .replay_divergence_o(replay_divergence),
+      .replay_seq_o       (replay_seq),
       .events_o           (events)
   );
 
@@ -375,7 +400,10 @@ module tb_crl_journal #(
     message.frame.header.msg_type = MessageTypes[$urandom_range(7)];
     message.complete = chance(front_pct);
     message.issued = 0;
-    if (message.complete) begin
+    if (diverge_kind == DivergeMissing && 64'(diverge_gseq) == message.gseq) begin
+      message.complete = 1'b0;
+      count = 2;
+    end else if (message.complete) begin
       count = 1;
     end else if (chance(long_pct)) begin
       count = (long_results > 12) ? long_results : $urandom_range(long_results, 3);
@@ -434,7 +462,17 @@ module tb_crl_journal #(
       split_front_rejects++;
     end
     if (64'(diverge_gseq) == injected.gseq) begin
-      message.results[0].price = ~message.results[0].price;
+      unique case (diverge_kind)
+        DivergeChanged: message.results[0].price = ~message.results[0].price;
+        DivergeExtra: begin
+          message.results[$].flags.last = 1'b0;
+          message.results.push_back(random_result(1'b1));
+        end
+        default: begin
+          message.results.delete(message.results.size() - 1);
+          message.results[$].flags.last = 1'b1;
+        end
+      endcase
     end
     replayed++;
     issue_message(message);
@@ -597,7 +635,7 @@ module tb_crl_journal #(
       if (replay_valid && replay_ready) begin
         replay_message(replay_msg);
       end
-      if (suppress != (replay_mode && !replay_outputs)) begin
+      if (suppress != (replay_mode && (!replay_outputs || replay_divergence))) begin
         fail("suppress_o does not follow the replay settings");
       end
       if (events.replay_mismatch) begin
@@ -841,7 +879,8 @@ module tb_crl_journal #(
 
     unique case (test_name)
       "journal_replay", "journal_replay_divergence", "journal_replay_wrap",
-          "journal_replay_read_error", "journal_replay_slow_read": begin
+          "journal_replay_read_error", "journal_replay_slow_read", "journal_replay_extra",
+          "journal_replay_missing": begin
         // Live traffic runs half the messages. After a reset the ring is
         // replayed, and live traffic then carries on behind it.
         logic [31:0] saved_end;
@@ -892,6 +931,13 @@ module tb_crl_journal #(
           if (mismatch_events != 1) begin
             fail($sformatf("%0d replay_mismatch events", mismatch_events));
           end
+          if (test_name != "journal_replay_read_error" && replay_seq != 64'(diverge_gseq)) begin
+            fail($sformatf("replay stopped at gseq %0d, diverged at %0d", replay_seq, diverge_gseq
+                 ));
+          end
+          if (replay_active) begin
+            fail("replay still active after the divergence");
+          end
           wait (retire_queue.size() == 0 && in_flight == 0);
           repeat (10) @(negedge clk);
           $display("tb_crl_journal: %s seed %0d: halted by gseq %0d, %0d replayed", test_name,
@@ -907,6 +953,14 @@ module tb_crl_journal #(
         repeat (100) @(negedge clk);
         if (replay_divergence || mismatch_events != 0) begin
           fail("clean replay diverged");
+        end
+        if (replay_active || replay_seq != 64'(release_limit)) begin
+          fail($sformatf(
+               "replay active %0d, last gseq %0d after a clean replay to %0d",
+               replay_active,
+               replay_seq,
+               release_limit
+               ));
         end
         if (test_name == "journal_replay_slow_read" && split_front_rejects == 0) begin
           fail("no front reject had its result on the page after its input");

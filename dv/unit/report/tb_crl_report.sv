@@ -123,6 +123,7 @@ module tb_crl_report;
   int unsigned        expected_reports      [      NumPorts];
   int unsigned        expected_feed = 0;
   logic               model_suppress = 1'b0;
+  logic               beat_suppress = 1'b0;
 
   function automatic void model_reset();
     for (int session = 0; session < NumSessions; session++) begin
@@ -140,7 +141,7 @@ module tb_crl_report;
   function automatic void expect_report(crl_report_t report, int unsigned record_units);
     int unsigned session;
     session = report.session;
-    if (model_suppress || session >= NumSessions || !model_bound[session]) return;
+    if (beat_suppress || session >= NumSessions || !model_bound[session]) return;
     expect_retire[model_port[session]].push_back('{report: report, record_units: record_units});
     expected_reports[model_port[session]]++;
   endfunction
@@ -155,6 +156,17 @@ module tb_crl_report;
     report.session_seq = session_seq;
     report.timestamp   = beat.frame.timestamp;
     report.body.price  = beat.result.price;
+    return report;
+  endfunction
+
+  // A self-trade decrement also cancels the reduced quantity of the aggressor
+  function automatic crl_report_t decrement_report(crl_retire_t beat, logic [31:0] request_seq);
+    crl_report_t report;
+    report = new_report(beat, RptCancelled, 16'(beat.result.contra_session), request_seq);
+    report.reason = RsnSelfTrade;
+    report.body.order_id = beat.result.contra_id;
+    report.body.quantity = beat.result.quantity;
+    report.body.leaves = beat.result.contra_leaves;
     return report;
   endfunction
 
@@ -245,6 +257,9 @@ module tb_crl_report;
         report.body.order_id = result.order_id;
         report.body.quantity = result.quantity;
         expect_report(report, beat.journal_units);
+        if (result.flags.stp_contra) begin
+          expect_report(decrement_report(beat, request_seq), beat.journal_units);
+        end
         has_feed        = result.flags.was_resting;
         feed.event_type = FeedDelete;
         feed.quantity   = result.display;
@@ -255,6 +270,9 @@ module tb_crl_report;
         report.body.quantity = result.quantity;
         report.body.leaves = result.leaves;
         expect_report(report, beat.journal_units);
+        if (result.flags.stp_contra) begin
+          expect_report(decrement_report(beat, request_seq), beat.journal_units);
+        end
         has_feed        = (result.quantity != 0);
         feed.event_type = FeedReduce;
         feed.quantity   = result.quantity;
@@ -326,7 +344,7 @@ module tb_crl_report;
       channel = model_channel[result.instrument];
       model_sequence[channel]++;
       feed.channel_seq = model_sequence[channel];
-      if (!model_suppress) begin
+      if (!beat_suppress) begin
         expect_feed.push_back('{event_data: feed, channel: channel,
                               record_units: beat.journal_units});
         expected_feed++;
@@ -344,6 +362,7 @@ module tb_crl_report;
   int unsigned tready_percent            [NumPorts];
   int unsigned feed_tready_percent = 100;
   logic        slow_mode = 1'b0;
+  logic        stall_slow = 1'b0;
   int unsigned accepted_beats = 0;
   int unsigned handshake_cycle = 0;
 
@@ -466,6 +485,8 @@ module tb_crl_report;
     retire_valid = 1'b1;
     retire = beat;
     #1;
+    // The formatter takes the suppress setting of the cycle a beat is first offered
+    beat_suppress = model_suppress;
     while (!retire_ready) begin
       @(negedge clk);
       #1;
@@ -527,6 +548,7 @@ module tb_crl_report;
   int unsigned                slow_first_valid_cycle = 0;
   logic                       slow_seen_valid = 1'b0;
   int unsigned                slow_fail_cycle = 0;
+  int unsigned                drained_reports = 0;
 
   logic        [NumPorts-1:0] tx_valid;
 
@@ -538,6 +560,7 @@ module tb_crl_report;
     #2;
     if (rst_n) begin
       drop_events <= drop_events + 32'(events.report_drop);
+      drained_reports <= drained_reports + 32'(u_dut.drain != '0);
       feed_events <= feed_events + 32'(events.feed_event);
       if (port_failed[SlowPort] && slow_fail_cycle == 0) slow_fail_cycle <= cycle;
       if (tx_req[SlowPort].tvalid && !slow_seen_valid) begin
@@ -661,7 +684,9 @@ module tb_crl_report;
   // Receiver backpressure. The slow port takes one whole report per interval.
   always @(negedge clk) begin
     for (int port = 0; port < NumPorts; port++) begin
-      if (slow_mode && port == SlowPort) begin
+      if (stall_slow && port == SlowPort) begin
+        tx_rsp[port].tready <= 1'b0;
+      end else if (slow_mode && port == SlowPort) begin
         tx_rsp[port].tready <= (cycle % SlowReportInterval < 4);
       end else begin
         tx_rsp[port].tready <= ($urandom_range(0, 99) < tready_percent[port]);
@@ -762,6 +787,31 @@ module tb_crl_report;
     end
   endtask
 
+  // Decrement records from a live session pair, on one port and on two ports,
+  // with the aggressor used up or not and the resting order cancelled or reduced
+  task automatic test_decrement();
+    crl_retire_t    beat;
+    crl_res_flags_t flags;
+    for (int port = 0; port < NumPorts; port++) tready_percent[port] = 60;
+    for (int index = 0; index < 400; index++) begin
+      beat = fill_beat(1 + index % 7, 2 + index % 9, index % NumInstruments);
+      flags = '0;
+      flags.stp_contra = 1'b1;
+      flags.was_resting = 1'b1;
+      flags.side = 1'($urandom);
+      flags.last = 1'($urandom);
+      beat.result.kind = ($urandom_range(0, 1) == 0) ? ResReduce : ResCancel;
+      beat.result.reason = RsnSelfTrade;
+      beat.result.flags = flags;
+      beat.result.quantity = $urandom_range(1, 1000);
+      beat.result.leaves = (beat.result.kind == ResCancel) ? 32'd0 : $urandom_range(1, 99);
+      beat.result.contra_leaves = ($urandom_range(0, 2) == 0) ? 32'd0 : $urandom_range(1, 99);
+      beat.frame.header.session_seq = $urandom_range(1, 1 << 20);
+      send_beat(beat);
+      if ($urandom_range(0, 3) == 0) send_beat(random_beat());
+    end
+  endtask
+
   task automatic test_slow_port();
     int unsigned stall_limit;
     int unsigned last_accept;
@@ -803,6 +853,7 @@ module tb_crl_report;
     while (tx_req[SlowPort].tvalid) @(posedge clk);
     repeat (20) @(posedge clk);
     total = received_reports[SlowPort] + drop_events;
+    $display("slow port: %0d queued reports drained", drained_reports);
     $display("slow port: %0d received, %0d dropped, %0d expected, failed at cycle %0d",
              received_reports[SlowPort], drop_events, expected_reports[SlowPort], slow_fail_cycle);
     if (received_reports[SlowPort] < 5) begin
@@ -838,6 +889,58 @@ module tb_crl_report;
                 1, NumPorts * (index % (DefinedSessions / NumPorts)), index % NumInstruments));
     end
     wait_idle();
+
+    // A port that stops dead with a full queue and no traffic behind it. Each
+    // report left in its queue is drained alone and counted once.
+    begin
+      int unsigned drops_before;
+      int unsigned received_before;
+      int unsigned expected_before;
+      int unsigned drained_before;
+      drops_before          = drop_events;
+      received_before       = received_reports[SlowPort];
+      expected_before       = expected_reports[SlowPort];
+      drained_before        = drained_reports;
+      settings.port_timeout = SlowTimeout;
+      slow_mode             = 1'b1;
+      stall_slow            = 1'b1;
+      for (int index = 0; index < 6; index++) begin
+        send_beat(fill_beat(1, NumPorts * (1 + index % 2), index % NumInstruments));
+      end
+      wait (port_failed[SlowPort]);
+      repeat (100) @(negedge clk);
+      $display("dead port: %0d received, %0d dropped, %0d drained, %0d expected",
+               received_reports[SlowPort] - received_before, drop_events - drops_before,
+               drained_reports - drained_before, expected_reports[SlowPort] - expected_before);
+      if (drained_reports == drained_before) begin
+        $error("dead port: no queued report was drained");
+        errors++;
+      end
+      // The report on the wire stays there, because the port never takes it
+      if (received_reports[SlowPort] - received_before + drop_events - drops_before +
+              32'(tx_req[SlowPort].tvalid) != expected_reports[SlowPort] - expected_before) begin
+        $error(
+            "dead port: received plus dropped plus on the wire %0d, expected %0d",
+            received_reports[SlowPort] - received_before + drop_events - drops_before + 32'(tx_req[SlowPort].tvalid),
+            expected_reports[SlowPort] - expected_before);
+        errors++;
+      end
+      // Only the report on the wire is still to come
+      if (tx_req[SlowPort].tvalid) begin
+        while (expect_retire[SlowPort].size() > 1) void'(expect_retire[SlowPort].pop_back());
+      end else begin
+        expect_retire[SlowPort].delete();
+      end
+      expect_reject[SlowPort].delete();
+      stall_slow = 1'b0;
+      slow_mode  = 1'b0;
+      @(negedge clk);
+      port_fail_clear[SlowPort] = 1'b1;
+      @(negedge clk);
+      port_fail_clear[SlowPort] = 1'b0;
+      settings.port_timeout = 65536;
+      wait_idle();
+    end
   endtask
 
   task automatic test_durable();
@@ -874,6 +977,23 @@ module tb_crl_report;
     suppress = 1'b0;
     model_suppress = 1'b0;
     run_random(200);
+    wait_idle();
+
+    // Suppression follows each beat from the cycle it is first offered, also while
+    // earlier beats still wait in the formatter
+    for (int port = 0; port < NumPorts; port++) tready_percent[port] = 30;
+    fork
+      run_random(400);
+      forever begin
+        repeat ($urandom_range(3, 40)) @(negedge clk);
+        suppress = !suppress;
+        model_suppress = suppress;
+      end
+    join_any
+    disable fork;
+    @(negedge clk);
+    suppress = 1'b0;
+    model_suppress = 1'b0;
     wait_idle();
   endtask
 
@@ -972,6 +1092,7 @@ module tb_crl_report;
         wait_idle();
       end
       "report_latency": test_latency();
+      "report_decrement": test_decrement();
       "report_slow_port": test_slow_port();
       "report_durable": begin
         for (int port = 0; port < NumPorts; port++) tready_percent[port] = 70;
