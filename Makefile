@@ -6,7 +6,7 @@
 JOBS  ?= $(shell nproc)
 TESTS ?=
 
-.PHONY: lint test elab model formal coverage mutants synth pnr clean
+.PHONY: lint test elab formal mutants-ci model coverage mutants synth pnr clean
 
 # A check whose script is missing fails instead of passing silently
 require = @test -x $(1) || { echo "make $@: $(1) not found, so this check cannot run" >&2; exit 1; }
@@ -27,6 +27,14 @@ elab:
 	$(call require,scripts/elab)
 	scripts/elab
 
+formal:
+	$(call require,formal/run)
+	formal/run
+
+mutants-ci:
+	$(call require,scripts/mutants)
+	scripts/mutants ci --jobs $(JOBS)
+
 # ----------------------------------------------------------------------------
 # Checks outside CI
 # ----------------------------------------------------------------------------
@@ -35,17 +43,13 @@ model:
 	$(call require,model/run)
 	model/run
 
-formal:
-	$(call require,formal/run)
-	formal/run
-
 coverage:
 	$(call require,scripts/coverage)
 	scripts/coverage
 
 mutants:
 	$(call require,scripts/mutants)
-	scripts/mutants
+	scripts/mutants run --jobs $(JOBS)
 
 synth:
 	$(call require,syn/run)

@@ -87,7 +87,7 @@ Four properties are proved with SymbiYosys at small sizes (2 ports, 2
 instruments, 4 messages in flight, and 4 order slots for the free list).
 Each proof folder holds a wrapper of immediate assertions over registered
 state and a ``.sby`` file with a proof task and a cover task. ``make formal``
-(``formal/run``) runs every folder side by side, outside CI. The same
+(``formal/run``) runs every folder side by side, in CI. The same
 properties are written as concurrent assertions and run in Verilator by the
 tests of ``dv/tests/signoff.list`` and by ``dispatch_proof_properties``.
 
@@ -274,19 +274,131 @@ top_throughput_8inst_default    as above, at the default build
 7 Mutants
 =========
 
-The mutant table ``dv/mutants/crl_mutants.tsv`` holds one row per one-line
-fault: file, line, old text, new text, kind (control or datapath), the test
-that must catch it and the status. ``scripts/mutants draw`` adds rows on
-lines drawn with ``shuf`` and ``scripts/mutants run`` applies each row to a
-copy of the source under ``build/signoff`` and runs its test. Waived
-survivors are listed in ``dv/mutants/waivers.txt`` with their reasons, and
-open rows are explained in ``dv/mutants/notes.txt``.
+7.1 Mutant Table
+----------------
 
-The table holds 27 of the 30 rows, and every row has been run. Of these,
-21 were killed and 6 survived. Two survivors (m006 and m007) are waived.
-The other four (m009, m017, m021 and m024) are open until each gets a new
-test or an equivalence proof, and their analysis is kept in
-``notes.txt``. ``make mutants`` runs outside CI.
+A mutant is a one-line fault planted on purpose in a copy of the RTL to show
+that a named test catches it. The rows of ``dv/mutants/crl_mutants.tsv`` are
+these deliberate test bugs. Each row holds the unit, the file and line, the
+old and the new text, the kind (control or datapath), the test that must
+catch the fault and the status of the last run. A fault is never applied to
+``rtl/`` and never selected through a switch in the design.
+
+The table is committed before any of its rows is run. ``scripts/mutants``
+refuses to run a row that differs from the committed table in anything but
+its status. Later draws only append rows, and a run rewrites only the status
+column. A row leaves the table only when its status is ``line gone`` or
+``no build``, and ``scripts/mutants prune`` removes such rows. Until then the
+status is the record of why the row went.
+
+7.2 Drawing Rows
+----------------
+
+``scripts/mutants draw --count N --seed S`` appends N rows. Candidate lines
+are taken from the committed sources of every unit named with ``--unit``
+(every folder of ``rtl/`` by default) and pooled, so ``shuf`` picks across
+the units. Its random source is derived from S, so a draw can be repeated.
+Declarations, reset branches, assertions and code under
+```ifndef SYNTHESIS`` are never drawn. A line is control logic when it is a
+condition or names a valid, ready, enable, state, pointer, count or similar
+signal, and every draw brings the control rows of the whole table to half.
+
+The fault of a drawn line is one of the fixed operators below, chosen from a
+hash of the seed and the line.
+
+========================  ================================================================
+Operator                  Change
+========================  ================================================================
+invert condition          ``if (c)`` becomes ``if (!(c))``
+swap == and !=            one equality compare is inverted
+swap < and <=             one relational compare gains or loses equality
+swap + and -              one addition or subtraction outside an index is swapped
+swap & and |              one bitwise or logical AND becomes OR, or the reverse
+constant +1 or 0          one literal on the right-hand side is raised by one or set to 0
+drop AND/OR term          the term after one AND or OR is removed
+stuck-at enable           an enable, valid, ready or request is tied to 0 or 1
+========================  ================================================================
+
+Each row names the test with the shortest file list that compiles the file,
+a random test first, unless ``--test`` names one. When that test lets the
+fault survive, the row gets a new test, an equivalence proof or one of the
+two waivers of ``dv/mutants/waivers.txt``.
+
+7.3 Running Rows
+----------------
+
+``make mutants`` (``scripts/mutants run``) runs every row and records the
+status. The unchanged tree is copied to ``build/signoff/baseline`` and every
+test named by the rows is run there first, all in one ``run_tests`` call, so
+tests that share a testbench binary never compile it twice into one folder.
+Each row is then applied to its own copy under ``build/signoff`` and its
+test is run on one core. Rows start longest baseline first, and a run stops
+at the first failing seed.
+
+A fault is written at the recorded line when that line still holds the old
+text. When the line has moved, the old text is looked for in the whole
+file, and the row is marked ``line gone`` unless the text occurs exactly
+once. Taking the nearest of several copies could plant the fault in another
+statement.
+
+The copies share the compiler cache of ``make test`` (section 9.3), so a
+mutant build compiles again only the C++ files that the fault changes.
+Verilator itself still runs in full for every mutant.
+
+The statuses are listed below with their meaning in CI.
+
+==================  ====================================================  ================
+Status              Meaning                                               In CI
+==================  ====================================================  ================
+``killed``          a seed failed other than by a time-out, for example   pass
+                    on an assertion or the testbench's cycle watchdog
+``equivalent``      every seed passed, and ``dv/mutants/<id>.eqy``        pass
+                    proves the change equivalent with eqy
+``survived``        every seed passed                                     pass if waived,
+                                                                          else fail
+``timeout``         a seed reached the wall-clock limit of 300 s and      fail
+                    no seed failed otherwise
+``no build``        the copy did not compile                              fail
+``no result``       ``run_tests`` reported nothing for the test, for      fail
+                    example because it is no longer listed
+``baseline fails``  the named test fails on the unchanged tree            fail
+``line gone``       the old text is not found exactly once                fail
+==================  ====================================================  ================
+
+A wall-clock time-out and a build error are not kills, because they show no
+check that caught the fault.
+
+7.4 Mutants in CI
+-----------------
+
+A unit joins CI once every test that its rows name passes, and it stays.
+The units in CI are listed in ``dv/mutants/ci_units.txt``. ``make
+mutants-ci`` (``scripts/mutants ci``) runs exactly the rows of those units
+as in section 7.3, prints one ``PASS`` or ``FAIL`` line per row and closes
+with ``N passed, N failed``. It does not rewrite the table. A listed unit
+without rows, a row that is not committed, or no row at all counts as a
+failure.
+
+7.5 Status
+----------
+
+The table holds 30 rows over the thirteen units, 15 of them in control
+logic. Every unit is listed in ``ci_units.txt``, because every test named by
+its rows passed as a baseline of ``scripts/mutants`` on the working tree.
+The status of each row is that of its last ``scripts/mutants run``, and the
+results below are all that was run.
+
+* 21 rows are killed, m009 is proved equivalent, and m006 and m007 are
+  waived survivors.
+* m022 (order pool, ``book_random``) survived its last run on the rebuilt
+  matching core, so ``make mutants-ci`` fails on it until it gets a new
+  test, an equivalence proof or a reason in ``notes.txt``.
+* m011, m014, m016, m017 and m025 lost their lines and were removed. m032
+  to m036 were drawn in their place and have not been run, because a row
+  runs only after the table is committed.
+* m030 is killed on the last committed formatter, but survived
+  ``report_slow_port`` in a ``make mutants-ci`` run on formatter changes
+  that were not yet committed.
 
 8 Coverage
 ==========
@@ -301,32 +413,141 @@ coverage is not yet part of CI.
 9 CI
 ====
 
-CI runs ``.ci/run``, which installs the missing tools and runs
-``make lint test elab`` on a clean clone. The three targets are listed
-below.
+9.1 Targets
+-----------
 
-========  ==========================================================================
-Target    Check
-========  ==========================================================================
-lint      Verilator ``-Wall`` and slang on the four named builds and the common
-          cells, each waiver with its reason
-test      every test of ``dv/tests/*.list``, closing with ``N passed, N failed``
-elab      Yosys ``read_slang`` on the four named builds and the common cells, failing
-          on a latch, combinational loop, undriven or multiply driven net
-========  ==========================================================================
+CI runs ``.ci/run`` on a clean clone. It first installs every missing tool
+with ``apt-get``, after ``apt-get update``, ccache included. slang, sby,
+the Yices and Bitwuzla solvers and eqy have no Debian package and come with
+the machine image, so CI fails before any check when one of them is missing.
+An unset, missing or read-only ``HOME`` is replaced by a new temporary
+folder.
 
-``make test`` compiles each distinct pair of top module and file list once
-and runs it once per seed. A line of a test list holds the name, the top
-module, the file list relative to the repository root, comma-separated seeds
-(passed as ``+seed=<n>``) and optional plusargs. ``make test TESTS=<regex>``
-runs the matching names only.
+The five targets below run even when one before them has failed. ``formal``
+runs beside the others, because its longest proof keeps one core busy for
+several minutes, and the rest run one after another. ``.ci/run`` prints the
+time of each target and closes with one line ``N passed, N failed`` over
+all of them. It exits with a failure when any target fails or when one that
+should print a closing line prints none.
+
+==============  ==========================================================  ===================
+Target          Check                                                       Counted as
+==============  ==========================================================  ===================
+``lint``        Verilator ``-Wall`` and slang on the four named builds and  one check
+                the common cells, each waiver with its reason
+``test``        every test of ``dv/tests/*.list`` (section 9.2)             one per seed
+``elab``        Yosys ``read_slang`` on the four named builds and the       one check
+                common cells, failing on a latch, a combinational loop,
+                or an undriven or multiply driven net
+``formal``      the SymbiYosys proofs of section 3                          one per proof file
+``mutants-ci``  the mutant rows of the units in CI (section 7.4)            one per row
+==============  ==========================================================  ===================
+
+``make coverage``, ``make mutants``, ``make model``, ``make synth`` and
+``make pnr`` run outside CI.
+
+9.2 Test Runner
+---------------
+
+``make test`` (``scripts/run_tests``) reads every list of ``dv/tests``. A
+line holds the name, the top module, the file list relative to the
+repository root, comma-separated seeds (passed as ``+seed=<n>``) and
+optional plusargs. ``make test TESTS=<regex>`` runs the matching names only.
+Tests that differ only in seeds or plusargs share one binary, because each
+distinct pair of top module and file list is compiled once per run. Builds
+start largest source first, and each seed starts as soon as its binary is
+ready. Builds go to ``build/test`` unless ``CRL_BUILD_DIR`` names another
+folder.
 
 A run starts from random initial state (``--x-initial unique``,
 ``--x-assign unique`` and ``+verilator+rand+reset+2``). It passes when it
 prints a line ``TEST PASSED``, prints no line containing ``ERROR`` or
 ``FATAL`` and exits with 0. An SVA failure, a ``$error`` or ``$fatal`` and
 the cycle watchdog of every testbench therefore fail it. A testbench prints
-``TEST PASSED`` only after all its checks.
+``TEST PASSED`` only after all its checks. A compile is stopped after
+1,800 s and a run after 600 s of wall-clock time, and either counts as a
+failure. The wall-clock and CPU time of every build and run are written to
+``logs/times.tsv`` in the build folder.
 
-``make formal``, ``make mutants``, ``make coverage``, ``make model``,
-``make synth`` and ``make pnr`` run outside CI.
+9.3 Build Options
+-----------------
+
+Every testbench is compiled with the Verilator options below.
+
+=================================  ==================================================================
+Option                             Reason
+=================================  ==================================================================
+``--binary --timing --assert``     testbench timing controls and assertions on
+``-Wno-fatal``                     warnings of testbench code do not stop a build, while ``make
+                                   lint`` holds the RTL to ``-Wall``
+``--x-initial unique``,            every run starts from random initial state, set by the seed
+``--x-assign unique``
+``OPT_FAST=-O0``                   unit testbenches, whose cost is nearly all in g++
+``OPT_FAST=-O1``                   the top-level testbench ``tb_top``, whose runs are long
+=================================  ==================================================================
+
+The table below compares g++ optimization levels on the same seven builds
+and 33 runs of the ingress, control, report, sequencer and top-level tests
+(``make test TESTS=<regex>``, three jobs, CPU seconds summed over all
+processes of a shared and busy machine).
+
+=========  =============  ==========  =====
+Level      Compile (s)    Runs (s)    Sum
+=========  =============  ==========  =====
+``-O0``    426            175         601
+``-O1``    750            22          772
+``-O2``    1,145          22          1,167
+=========  =============  ==========  =====
+
+The builds at ``-O0`` cost 57 % of those at ``-O1``, and ``-O2`` gains
+nothing at run time. A top-level run takes about eight times longer at
+``-O0``, which does not pay at the large corner, where one run takes about
+270 s of CPU at ``-O0``. The top-level testbench is therefore compiled at
+``-O1`` and the unit testbenches at ``-O0``. At the default and lean
+builds of the book testbench Verilator inlines the test tasks into one
+coroutine of about 170,000 lines, which g++ compiles in about a minute at
+``-O0``. At ``-O1`` it had not finished after 15 minutes, and at ``-O2``
+``make test`` stopped the compile after 30.
+
+When ``ccache`` is installed, ``run_tests`` passes it to the Verilator make
+files. Its cache lies in the build folder (``build/test/ccache``), so the
+Verilator runtime is compiled once per run instead of once per build, and
+``make mutants-ci`` compiles again only the C++ files that a fault changes.
+A mutant build of the dispatcher testbench at ``-O2`` took 10 s of CPU
+instead of 37 s. Verilator itself is not cached. When more builds than jobs
+are waiting, each compile gets one job (``--build-jobs 1``).
+
+9.4 Run Time
+------------
+
+All figures below were taken on the shared 8-core machine with three jobs
+(``JOBS=3``, or ``OMP_NUM_THREADS=3`` for ``.ci/run``) while other work kept
+its load between 15 and 23, so the wall times are upper bounds. ``lint``,
+``elab`` and ``formal`` were run one at a time in a clean clone. ``.ci/run``
+then ran on a copy of the working tree with an empty ``HOME``, with every
+testbench at ``-O0``, and its ``make test`` was stopped after 138 runs, when
+only large-corner top-level runs and unit runs were left. The top-level
+tests were then run alone at ``-O1`` (``make test TESTS=^top_``). CPU time
+is summed over all processes.
+
+==============  ===========  ==============  ===================================
+Target          CPU (s)      Wall, 3 jobs    Content
+==============  ===========  ==============  ===================================
+``lint``        34           42 s            two tools on four builds and cells
+``test``        about 2,400  not measured    41 builds and 350 runs
+``elab``        156          130 s           14 Yosys runs side by side
+``formal``      about 360    505 s           five proof files side by side
+``mutants-ci``  about 670    480 s           21 rows and 13 baseline tests
+==============  ===========  ==============  ===================================
+
+The ``test`` figure adds up 807 s for the unit builds at ``-O0``, 533 s
+for the four top-level builds and 656 s for their 86 runs at ``-O1``, 301 s
+for the 60 book runs at ``-O0`` and about 100 s for the other unit runs,
+scaled from their ``-O2`` times in an earlier run. The eight mutant rows of
+the match, order pool and ladder units and m032 joined CI after that run and
+add about 250 s, so the whole of CI is about 65 CPU-minutes. On 8 idle
+cores the five targets are estimated at 12 to 15 minutes of wall time,
+because ``formal`` runs beside the others and the longest path through
+``make test`` is the large-corner top-level build (191 s) followed by its
+longest run (88 s). On 2 cores CI is estimated at 35 to 40 minutes, which
+is over the half hour.
