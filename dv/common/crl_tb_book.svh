@@ -16,6 +16,7 @@ typedef struct {
 class crl_tb_book;
 
   crl_tb_model      model;
+  crl_tb_scoreboard owner;
   tb_feed_order_t   book_orders[longint];
   longint           head[longint];
   longint           tail[longint];
@@ -255,7 +256,16 @@ class crl_tb_book;
     return text;
   endfunction
 
+  // Quiet checkpoint: the feed book against the model, then through the
+  // owner against the engine's RAMs and the engine's reports
   function int compare_model();
+    int mismatches;
+    mismatches = compare_with_model();
+    if (owner != null) mismatches += owner.check_engine_books();
+    return mismatches;
+  endfunction
+
+  function int compare_with_model();
     int mismatches;
     mismatches = 0;
     for (int instrument = 0; instrument < int'(model.cfg.NumInstruments); instrument++) begin

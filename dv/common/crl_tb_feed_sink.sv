@@ -1,7 +1,11 @@
 // ============================================================================
 // crl_tb_feed_sink.sv
-// Market data feed receiver
+// Market data feed receiver and engine book backdoor
 // ============================================================================
+
+`ifndef CRL_TB_ENGINE
+`define CRL_TB_ENGINE tb_top.u_dut.u_engine
+`endif
 
 module crl_tb_feed_sink
   import crl_pkg::*;
@@ -13,6 +17,44 @@ module crl_tb_feed_sink
     output crl_axis_rsp_t feed_rsp_o
 );
 
+
+  // --------------------------------------------------------------------------
+  // Engine book backdoor
+  // --------------------------------------------------------------------------
+
+  // The feed-rebuilt books are compared with the engine's own RAM contents,
+  // which only a module can name
+  class crl_tb_engine_rams extends crl_tb_engine_view;
+    virtual function crl_order_t order_row(int slot);
+      return crl_order_t'(`CRL_TB_ENGINE.u_order_pool.u_order_ram.gen_array.memory_q[slot]);
+    endfunction
+
+    virtual function int unsigned level_next(int slot);
+      return int'(`CRL_TB_ENGINE.u_order_pool.u_next_ram.gen_array.memory_q[slot]);
+    endfunction
+
+    virtual function crl_level_t level_entry(int address);
+      return crl_level_t'(`CRL_TB_ENGINE.u_ladder.u_level_ram.gen_array.memory_q[address]);
+    endfunction
+
+    virtual function logic [MaxTicks-1:0] bitmap_row(int row);
+      return MaxTicks'(`CRL_TB_ENGINE.u_ladder.u_bitmap_ram.gen_array.memory_q[row]);
+    endfunction
+
+    virtual function crl_inst_dyn_t instrument_state(int instrument);
+      return crl_inst_dyn_t'(`CRL_TB_ENGINE.u_instrument.u_dyn_ram.gen_array.memory_q[instrument]);
+    endfunction
+  endclass
+
+  initial begin
+    crl_tb_engine_rams rams;
+    rams        = new;
+    engine_view = rams;
+  end
+
+  // --------------------------------------------------------------------------
+  // Feed receiver
+  // --------------------------------------------------------------------------
 
   logic            [255:0] event_bits;
   int                      beat;

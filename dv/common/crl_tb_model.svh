@@ -16,6 +16,8 @@ typedef struct {
   longint      peak;
   int          session;
   int unsigned group;
+  crl_stp_e    stp_mode;
+  crl_tif_e    tif;
   bit          post_only;
   bit          has_price;
   int          next;
@@ -41,7 +43,11 @@ class crl_tb_model;
   crl_trade_state_e inst_state          [];
   bit               ref_valid           [];
   int               ref_tick            [];
+  bit               book_changed        [];
+  bit               traded              [];
+  int               last_trade_price    [];
   tb_session_def_t  session_def         [];
+  bit               session_down        [];
   bit               accept_orders;
 
   tb_order_t        orders              [];
@@ -65,14 +71,18 @@ class crl_tb_model;
   endfunction
 
   function void reset();
-    inst_def     = new[cfg.NumInstruments];
-    inst_state   = new[cfg.NumInstruments];
-    ref_valid    = new[cfg.NumInstruments];
-    ref_tick     = new[cfg.NumInstruments];
-    session_def  = new[cfg.NumSessions];
-    orders       = new[cfg.NumOrders];
-    session_head = new[cfg.NumSessions];
-    session_tail = new[cfg.NumSessions];
+    inst_def         = new[cfg.NumInstruments];
+    inst_state       = new[cfg.NumInstruments];
+    ref_valid        = new[cfg.NumInstruments];
+    ref_tick         = new[cfg.NumInstruments];
+    book_changed     = new[cfg.NumInstruments];
+    traded           = new[cfg.NumInstruments];
+    last_trade_price = new[cfg.NumInstruments];
+    session_def      = new[cfg.NumSessions];
+    session_down     = new[cfg.NumSessions];
+    orders           = new[cfg.NumOrders];
+    session_head     = new[cfg.NumSessions];
+    session_tail     = new[cfg.NumSessions];
     foreach (inst_state[i]) inst_state[i] = StateClosed;
     foreach (session_head[i]) begin
       session_head[i] = -1;
@@ -371,6 +381,46 @@ class crl_tb_model;
   // Matching
   // --------------------------------------------------------------------------
 
+  // Decrement mode: one record carries the reduction of both orders. The
+  // aggressor is freed here when it is used up, with no closing cancel.
+  function longint decrement(int slot, int head, longint remaining);
+    longint      reduction;
+    longint      from_hidden;
+    longint      shown;
+    crl_result_t result;
+    shown     = orders[head].visible;
+    reduction = (remaining < leaves(head)) ? remaining : leaves(head);
+    remaining -= reduction;
+    orders[slot].cancelled += reduction;
+    orders[head].cancelled += reduction;
+    from_hidden = (orders[head].hidden < reduction) ? orders[head].hidden : reduction;
+    orders[head].hidden -= from_hidden;
+    orders[head].visible -= reduction - from_hidden;
+
+    result = blank((leaves(head) == 0) ? ResCancel : ResReduce, orders[head].instrument);
+    order_fields(result, head);
+    result.reason            = RsnSelfTrade;
+    result.quantity          = QtyW'(reduction);
+    result.contra_id         = make_id(slot);
+    result.contra_session    = SessionW'(orders[slot].session);
+    result.contra_leaves     = QtyW'(remaining);
+    result.flags.stp_contra  = 1'b1;
+    result.flags.was_resting = 1'b1;
+    result.free_contra       = (remaining == 0);
+    if (leaves(head) == 0) begin
+      result.display = QtyW'(shown);
+      result.pool_op = PoolUnlinkFree;
+    end
+    results.push_back(result);
+
+    if (leaves(head) == 0) begin
+      level_remove(head);
+      release_slot(head);
+    end
+    if (remaining == 0) release_slot(slot);
+    return remaining;
+  endfunction
+
   // Runs fills for the aggressor in slot and returns what is left, or -1
   // when self-trade prevention ended the aggressor
   function longint match(int slot, longint remaining, int limit, crl_stp_e stp_mode,
@@ -414,30 +464,8 @@ class crl_tb_model;
             return -1;
           end
           default: begin
-            longint reduction;
-            reduction = (remaining < leaves(head)) ? remaining : leaves(head);
-            remaining -= reduction;
-            orders[slot].cancelled += reduction;
-            if (reduction == leaves(head)) begin
-              cancel_resting(head, RsnSelfTrade);
-            end else begin
-              longint from_hidden;
-              from_hidden = (orders[head].hidden < reduction) ? orders[head].hidden : reduction;
-              orders[head].hidden -= from_hidden;
-              orders[head].visible -= reduction - from_hidden;
-              orders[head].cancelled += reduction;
-              result = blank(ResReduce, instrument);
-              order_fields(result, head);
-              result.quantity = QtyW'(reduction);
-              results.push_back(result);
-            end
-            if (remaining == 0) begin
-              // The aggressor's closing cancel carries the decrement that
-              // used it up
-              orders[slot].cancelled -= reduction;
-              cancel_aggressor(slot, reduction, RsnSelfTrade);
-              return -1;
-            end
+            remaining = decrement(slot, head, remaining);
+            if (remaining == 0) return -1;
             continue;
           end
         endcase
@@ -471,6 +499,8 @@ class crl_tb_model;
       result.pool_op              = gone ? PoolUnlinkFree : PoolNone;
       result.free_contra          = (remaining == 0);
       results.push_back(result);
+      traded[instrument]           = 1'b1;
+      last_trade_price[instrument] = result.price;
       if (gone) begin
         level_remove(head);
         release_slot(head);
@@ -668,6 +698,8 @@ class crl_tb_model;
     orders[slot].hidden     = 0;
     orders[slot].session    = session;
     orders[slot].group      = session_def[session].stp_group;
+    orders[slot].stp_mode   = crl_stp_e'(body.stp_mode);
+    orders[slot].tif        = tif;
     orders[slot].post_only  = body.post_only;
     orders[slot].original   = body.quantity;
     orders[slot].filled     = 0;
@@ -792,7 +824,8 @@ class crl_tb_model;
     orders[slot].tick      = tick;
     orders[slot].price     = int'(body.price);
     orders[slot].has_price = 1'b1;
-    order_sequence(slot, new_quantity, TifDay, 1'b0, 1'b0, 0, StpNone, 1'b1);
+    order_sequence(slot, new_quantity, orders[slot].tif, 1'b0, 1'b0, 0, orders[slot].stp_mode,
+                   1'b1);
   endfunction
 
   function void mass_cancel(int session, int instrument, bit all_sessions);
@@ -803,21 +836,21 @@ class crl_tb_model;
     int          slot;
     reason = (message.header.msg_type == MsgMassCancel && message.header.session_seq == 0) ?
              RsnDisconnect : RsnMassCancel;
-    if (instrument < 0) begin
+    // A session's orders go in the order they joined its list, on one
+    // instrument or all. An admin mass cancel sweeps buys then sells, ticks
+    // upward, each level in queue order.
+    if (!all_sessions) begin
       slot = session_head[session];
       while (slot >= 0) begin
-        slots.push_back(slot);
+        if (instrument < 0 || orders[slot].instrument == instrument) slots.push_back(slot);
         slot = orders[slot].session_next;
       end
     end else begin
       for (int side = 0; side < 2; side++) begin
-        for (int step = 0; step < int'(cfg.NumTicks); step++) begin
+        for (int tick = 0; tick < int'(cfg.NumTicks); tick++) begin
           int level[$];
-          int tick;
-          tick = (side == SideBuy) ? int'(cfg.NumTicks) - 1 - step : step;
           level_orders(instrument, side, tick, level);
-          foreach (level[i])
-          if (all_sessions || orders[level[i]].session == session) slots.push_back(level[i]);
+          foreach (level[i]) slots.push_back(level[i]);
         end
       end
     end
@@ -907,6 +940,8 @@ class crl_tb_model;
       result.pool_op        = (leaves(buy) == 0) ? PoolUnlinkFree : PoolNone;
       result.free_contra    = (leaves(sell) == 0);
       results.push_back(result);
+      traded[instrument]           = 1'b1;
+      last_trade_price[instrument] = result.price;
       if (leaves(buy) == 0) begin
         level_remove(buy);
         release_slot(buy);
@@ -1023,6 +1058,8 @@ class crl_tb_model;
     inst_def[instrument].max_lots   = body.max_lots;
     inst_state[instrument]          = StateClosed;
     ref_valid[instrument]           = 1'b0;
+    traded[instrument]              = 1'b0;
+    book_changed[instrument]        = 1'b1;
   endfunction
 
   function void session_define();
@@ -1044,6 +1081,7 @@ class crl_tb_model;
     session_def[session].throttle_rate        = body.throttle_rate;
     session_def[session].throttle_burst       = body.throttle_burst;
     session_def[session].cancel_on_disconnect = body.cancel_on_disconnect;
+    session_down[session]                     = 1'b0;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -1081,9 +1119,22 @@ class crl_tb_model;
         admin_ack();
         accept_orders = frame.body[0];
       end
+      MsgSessionDown: begin
+        admin_ack();
+        if (frame.header.session < cfg.NumSessions) session_down[frame.header.session] = 1'b1;
+      end
       default:          results.push_back(blank(ResNone, 0));
     endcase
     results[$].flags.last = 1'b1;
+
+    // Books changed since the last indicative message
+    foreach (results[i]) begin
+      if (results[i].kind inside {ResPlace, ResFill, ResReduce, ResUnlink, ResAuctionFill} ||
+          (results[i].kind == ResCancel && results[i].flags.was_resting))
+        book_changed[results[i].instrument] = 1'b1;
+    end
+    if (frame.header.msg_type == MsgIndicative && results[0].kind == ResIndicative)
+      book_changed[instrument] = 1'b0;
   endfunction
 
   // --------------------------------------------------------------------------

@@ -270,6 +270,7 @@ package crl_tb_pkg;
     bit              check_leaves;
     longint unsigned gseq;
     int unsigned     result_index;
+    longint unsigned serial;
     longint unsigned commit_cycle;
   } tb_exp_report_t;
 
@@ -318,6 +319,43 @@ package crl_tb_pkg;
     int          tlast_beat;
     int          beats;
   } tb_item_t;
+
+  // Engine report as sent, placed in sequence order by its expected twin
+  typedef struct {
+    crl_report_t     report;
+    longint unsigned gseq;
+    longint unsigned serial;
+  } tb_sent_report_t;
+
+  // Quantities of one order as its own reports give them
+  typedef struct {
+    bit     known;
+    int     session;
+    longint original;
+    longint filled;
+    longint cancelled;
+    longint leaves;
+    longint modify_gseq;
+  } tb_ledger_t;
+
+  // --------------------------------------------------------------------------
+  // Backdoor to the engine's books
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned MaxTicks = 2048;
+
+  // Implemented by a module that can name the engine's RAM arrays
+  virtual class crl_tb_engine_view;
+    pure virtual function crl_order_t order_row(int slot);
+    pure virtual function int unsigned level_next(int slot);
+    pure virtual function crl_level_t level_entry(int address);
+    pure virtual function logic [MaxTicks-1:0] bitmap_row(int row);
+    pure virtual function crl_inst_dyn_t instrument_state(int instrument);
+  endclass
+
+  crl_tb_engine_view engine_view;
+
+  typedef class crl_tb_scoreboard;
 
   `include "crl_tb_model.svh"
   `include "crl_tb_book.svh"

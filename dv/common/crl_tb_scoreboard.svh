@@ -178,22 +178,22 @@ class crl_tb_scoreboard;
   crl_tb_ring              ring;
 
   // Expectations from the gateways and the mailbox
-  tb_sent_t                sequenced             [ $];
-  tb_sent_t                ingress_rejects       [ $];
-  crl_frame_t              admin                 [ $];
+  tb_sent_t                sequenced                       [ $];
+  tb_sent_t                ingress_rejects                 [ $];
+  crl_frame_t              admin                           [ $];
 
   // Outputs
-  tb_exp_report_t          expected_reports      [ $];
-  tb_obs_report_t          observed_reports      [ $];
-  int unsigned             expected_port         [ $];
-  int unsigned             observed_port         [ $];
-  tb_exp_feed_t            expected_feed         [ $];
-  tb_obs_feed_t            observed_feed         [ $];
+  tb_exp_report_t          expected_reports                [ $];
+  tb_obs_report_t          observed_reports                [ $];
+  int unsigned             expected_port                   [ $];
+  int unsigned             observed_port                   [ $];
+  tb_exp_feed_t            expected_feed                   [ $];
+  tb_obs_feed_t            observed_feed                   [ $];
   int unsigned             feed_channel_seq[int];
 
   // Run state
-  bit                      port_failed           [];
-  bit                      disconnect_expected   [];
+  bit                      port_failed                     [];
+  bit                      disconnect_expected             [];
   bit                      durable;
   longint unsigned         last_gseq;
   logic            [ 63:0] last_timestamp;
@@ -204,15 +204,38 @@ class crl_tb_scoreboard;
   int unsigned             matched_reports;
   int unsigned             matched_feed;
   int unsigned             dropped_reports;
-  int unsigned             journal_results       [ $];
+  int unsigned             journal_results                 [ $];
 
   // Logs for the determinism comparison
-  bit              [263:0] report_log            [ $];
-  bit              [263:0] feed_log              [ $];
+  bit              [263:0] report_log                      [ $];
+  bit              [263:0] feed_log                        [ $];
 
   // Hook for tests that watch the sequenced stream
-  tb_jrn_msg_t             journal_log           [ $];
+  tb_jrn_msg_t             journal_log                     [ $];
   bit                      keep_journal;
+
+  // Per-order quantities from the reports the engine sent
+  crl_frame_t              requests[longint unsigned];
+  tb_sent_report_t         sent_reports                    [ $];
+  tb_ledger_t              ledger[longint unsigned];
+  bit                      ledger_gap[int];
+  longint unsigned         report_serial;
+  longint                  engine_hidden[longint unsigned];
+  int unsigned             engine_orders;
+  int unsigned             ledger_orders;
+
+  // Expected counters
+  longint unsigned         count_accept                    [];
+  longint unsigned         count_reject                    [];
+  longint unsigned         count_reason[int];
+  longint unsigned         count_duplicate;
+  longint unsigned         count_throttled;
+  longint unsigned         count_heartbeat;
+  longint unsigned         count_late;
+  longint unsigned         count_front_reject;
+  longint unsigned         count_fill;
+  longint unsigned         count_feed;
+
 
   function new(crl_cfg_t configuration);
     cfg = configuration;
@@ -221,6 +244,9 @@ class crl_tb_scoreboard;
     ring = new(this);
     port_failed = new[cfg.NumPorts];
     disconnect_expected = new[cfg.NumPorts];
+    count_accept = new[cfg.NumPorts];
+    count_reject = new[cfg.NumPorts];
+    book.owner = this;
     reset();
   endfunction
 
@@ -250,6 +276,22 @@ class crl_tb_scoreboard;
     report_log.delete();
     feed_log.delete();
     journal_log.delete();
+    requests.delete();
+    sent_reports.delete();
+    ledger.delete();
+    ledger_gap.delete();
+    engine_hidden.delete();
+    report_serial = 0;
+    foreach (count_accept[i]) count_accept[i] = 0;
+    foreach (count_reject[i]) count_reject[i] = 0;
+    count_reason.delete();
+    count_duplicate    = 0;
+    count_throttled    = 0;
+    count_heartbeat    = 0;
+    count_late         = 0;
+    count_front_reject = 0;
+    count_fill         = 0;
+    count_feed         = 0;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -257,17 +299,55 @@ class crl_tb_scoreboard;
   // --------------------------------------------------------------------------
 
   function void frame_sent(tb_sent_t sent);
-    // A session-down with cancel-on-disconnect is sequenced as the
-    // session's mass cancel at the session-down timestamp
-    if (sent.frame.header.msg_type == MsgSessionDown && sent.expectation == ExpSequenced) begin
-      sent.frame.header.msg_type    = MsgMassCancel;
-      sent.frame.header.session_seq = 0;
-      sent.frame.body               = 128'(AllInstruments);
-    end
+    count_frame(sent);
+    if (sent.frame.header.msg_type == MsgSessionDown && sent.expectation == ExpSequenced)
+      sent.frame = disconnect_frame(sent.frame);
     case (sent.expectation)
       ExpSequenced: sequenced.push_back(sent);
       ExpRejected: ingress_rejects.push_back(sent);
       default: ;
+    endcase
+  endfunction
+
+  // A session-down is sequenced as the session's mass cancel when it has
+  // cancel-on-disconnect, and as itself otherwise, at the frame's timestamp
+  function crl_frame_t disconnect_frame(crl_frame_t frame);
+    int session;
+    session                  = int'(frame.header.session);
+    frame.header.session_seq = 0;
+    frame.body               = '0;
+    if (session < int'(cfg.NumSessions) && model.session_def[session].cancel_on_disconnect) begin
+      frame.header.msg_type = MsgMassCancel;
+      frame.body            = 128'(AllInstruments);
+    end else begin
+      frame.header.msg_type = MsgSessionDown;
+    end
+    return frame;
+  endfunction
+
+  // Silent frames are heartbeats, duplicates, or rejects that send no
+  // report because the session is out of range
+  function void count_frame(tb_sent_t sent);
+    if (sent.port >= cfg.NumPorts) return;
+    case (sent.expectation)
+      ExpSequenced: count_accept[sent.port]++;
+      ExpRejected: begin
+        count_reject[sent.port]++;
+        if (!count_reason.exists(int'(sent.reason))) count_reason[int'(sent.reason)] = 0;
+        count_reason[int'(sent.reason)]++;
+        if (sent.reason == RsnThrottled) count_throttled++;
+      end
+      default: begin
+        if (sent.frame.header.msg_type == MsgHeartbeat && sent.reason == RsnNone) begin
+          count_heartbeat++;
+        end else if (sent.reason != RsnNone) begin
+          count_reject[sent.port]++;
+          if (!count_reason.exists(int'(sent.reason))) count_reason[int'(sent.reason)] = 0;
+          count_reason[int'(sent.reason)]++;
+        end else begin
+          count_duplicate++;
+        end
+      end
     endcase
   endfunction
 
@@ -346,12 +426,17 @@ class crl_tb_scoreboard;
         break;
       end
     end
-    if (disconnect_expected[port] && message.frame.header.msg_type == MsgMassCancel &&
-        message.frame.header.session_seq == 0 &&
+    if (disconnect_expected[port] && message.frame.header.session_seq == 0 &&
         (found < 0 || !same_request(
             message.frame, sequenced[found].frame
-        )))
-      return;
+        ))) begin
+      int session;
+      session = int'(message.frame.header.session);
+      if (session < int'(cfg.NumSessions) && same_request(
+              message.frame, disconnect_frame(message.frame)
+          ) && model.session_def[session].port == port)
+        return;
+    end
     if (found < 0 || !same_request(message.frame, sequenced[found].frame)) begin
       tb_error($sformatf(
                "journal: gseq %0d from port %0d (session %0d seq %0d type %0h) is not the port's next accepted frame",
@@ -410,10 +495,7 @@ class crl_tb_scoreboard;
     flags = seen.flags;
     if (seen.tag[7:4] != 4'h8 || !same_kind(expected.kind, kind)) return "kind";
     if (flags.last != expected.flags.last) return "last flag";
-    if (expected.kind != ResMassDone && expected.reason != seen.reason &&
-        !(expected.reason inside {RsnUnknownOrder, RsnUnknownOrder} &&
-          seen.reason inside {RsnUnknownOrder, RsnUnknownOrder}))
-      return "reason";
+    if (expected.kind != ResMassDone && expected.reason != seen.reason) return "reason";
     if (expected.kind inside {ResPlace, ResFill, ResCancel, ResReduce, ResUnlink, ResAuctionFill} &&
         expected.order_id != seen.order_id)
       return "order_id";
@@ -434,6 +516,42 @@ class crl_tb_scoreboard;
     if (expected.kind inside {ResPlace, ResFill, ResCancel, ResReduce, ResUnlink} &&
         flags.side != expected.flags.side)
       return "side flag";
+    if (expected.kind inside {ResFill, ResCancel, ResReduce} &&
+        flags.stp_contra != expected.flags.stp_contra)
+      return "stp_contra flag";
+    return "";
+  endfunction
+
+  // A reject carries nothing read from an order row. Front rejects and
+  // failed named-order checks have price and quantity zero, and other book
+  // rejects may copy them from the request.
+  function string reject_difference(crl_frame_t request, crl_jrn_result_t seen);
+    crl_body_new_t           new_body;
+    crl_body_modify_t        modify_body;
+    logic             [31:0] request_price;
+    logic             [31:0] request_quantity;
+    new_body         = crl_body_new_t'(request.body);
+    modify_body      = crl_body_modify_t'(request.body);
+    request_price    = '0;
+    request_quantity = '0;
+    case (request.header.msg_type)
+      MsgNewOrder: begin
+        request_price    = new_body.price;
+        request_quantity = new_body.quantity;
+      end
+      MsgModify: begin
+        request_price    = modify_body.price;
+        request_quantity = modify_body.quantity;
+      end
+      default: ;
+    endcase
+    if (seen.reason == RsnUnknownOrder || seen.reason inside {[8'h10 : 8'h1F]} ||
+        request.header.msg_type != MsgNewOrder && request.header.msg_type != MsgModify) begin
+      request_price    = '0;
+      request_quantity = '0;
+    end
+    if (seen.price != 0 && seen.price != request_price) return "reject price";
+    if (seen.quantity != 0 && seen.quantity != request_quantity) return "reject quantity";
     return "";
   endfunction
 
@@ -441,9 +559,10 @@ class crl_tb_scoreboard;
     crl_jrn_result_t seen      [$];
     longint unsigned seen_cycle[$];
     crl_result_t     expected  [$];
-    bit              any_order;
     messages++;
     if (keep_journal) journal_log.push_back(message);
+    requests[message.gseq] = message.frame;
+    if (message.frame.header.flags[7]) count_late++;
     check_input(message);
 
     // Pre-scan and auction steps are journaled only
@@ -456,40 +575,24 @@ class crl_tb_scoreboard;
       end
     end
 
+    // Control asks for an indicative only where the book has changed
+    if (message.frame.header.msg_type == MsgIndicative) begin
+      int instrument;
+      instrument = int'(message.frame.body[15:0]);
+      if (instrument < int'(cfg.NumInstruments) && model.inst_state[instrument] == StateCall &&
+          !model.book_changed[instrument])
+        tb_error($sformatf(
+                 "control: indicative gseq %0d for instrument %0d, whose book has not changed since its last indicative",
+                 message.gseq,
+                 instrument
+                 ));
+    end
+
     model.process(message.frame);
     expected = model.results;
     if (!model.conservation_ok) begin
       tb_error($sformatf("model: quantity not conserved at gseq %0d", message.gseq));
       model.conservation_ok = 1'b1;
-    end
-
-    // An instrument-scope mass cancel walks levels in an order the
-    // specification leaves open, so its cancels are matched as a set.
-    any_order = message.frame.header.msg_type == MsgAdminMassCancel ||
-                (message.frame.header.msg_type == MsgMassCancel &&
-                 message.frame.body[15:0] != AllInstruments);
-    if (any_order && seen.size() == expected.size()) begin
-      crl_result_t reordered[$];
-      foreach (seen[i]) begin
-        int match;
-        match = -1;
-        foreach (expected[j]) begin
-          if (expected[j].kind == crl_res_kind_e'(seen[i].tag[3:0]) &&
-              expected[j].order_id == seen[i].order_id) begin
-            match = j;
-            break;
-          end
-        end
-        if (match < 0) break;
-        reordered.push_back(expected[match]);
-        expected.delete(match);
-      end
-      if (expected.size() == 0) begin
-        foreach (reordered[i]) reordered[i].flags.last = (i == reordered.size() - 1);
-        expected = reordered;
-      end else begin
-        expected = model.results;
-      end
     end
 
     if (seen.size() != expected.size())
@@ -514,6 +617,8 @@ class crl_tb_scoreboard;
         continue;
       end
       difference = result_difference(expected[i], seen[i]);
+      if (difference == "" && expected[i].kind == ResReject)
+        difference = reject_difference(message.frame, seen[i]);
       if (difference != "")
         tb_error($sformatf(
                  "journal: gseq %0d result %0d %s differs: seen %0h, model %s",
@@ -525,13 +630,14 @@ class crl_tb_scoreboard;
                      expected[i]
                  )
                  ));
-      if (expected[i].reason != seen[i].reason &&
-          seen[i].reason inside {RsnUnknownOrder, RsnUnknownOrder})
-        expected[i].reason = seen[i].reason;
     end
 
-    foreach (expected[i])
-    expand(message, expected[i], i, (i < seen_cycle.size()) ? seen_cycle[i] : 0);
+    foreach (expected[i]) begin
+      if (expected[i].kind == ResReject && expected[i].reason inside {[8'h10 : 8'h1F]})
+        count_front_reject++;
+      if (expected[i].kind inside {ResFill, ResAuctionFill}) count_fill++;
+      expand(message, expected[i], i, (i < seen_cycle.size()) ? seen_cycle[i] : 0);
+    end
     match_outputs();
   endfunction
 
@@ -561,9 +667,14 @@ class crl_tb_scoreboard;
       bit check_leaves, bit check_order_id, int unsigned index, longint unsigned commit);
     tb_exp_report_t item;
     if (session >= int'(cfg.NumSessions)) return;
-    if (!model.session_def[session].defined || !model.session_def[session].enable) return;
-    if (model.session_def[session].port >= cfg.NumPorts) return;
+    if (!model.session_def[session].defined || !model.session_def[session].enable ||
+        model.session_def[session].port >= cfg.NumPorts) begin
+      ledger_gap[session] = 1'b1;
+      return;
+    end
+    report_serial++;
     item                      = '{default: 0};
+    item.serial               = report_serial;
     item.report.report_type   = report_type;
     item.report.reason        = reason;
     item.report.session       = 16'(session);
@@ -604,13 +715,22 @@ class crl_tb_scoreboard;
     item.feed.quantity            = quantity;
     item.feed.aux                 = aux;
     item.tdest                    = channel;
-    item.check_price              = check_price;
-    item.check_quantity           = check_quantity;
-    item.check_aux                = check_aux;
-    item.check_side               = check_side;
-    item.gseq                     = message.gseq;
-    item.commit_cycle             = commit;
+    count_feed++;
+    item.check_price    = check_price;
+    item.check_quantity = check_quantity;
+    item.check_aux      = check_aux;
+    item.check_side     = check_side;
+    item.gseq           = message.gseq;
+    item.commit_cycle   = commit;
     expected_feed.push_back(item);
+  endfunction
+
+  // Decrement reduction as the aggressor sees it
+  function void contra_report(tb_jrn_msg_t message, crl_result_t result, int unsigned index,
+                              longint unsigned commit);
+    add_report(RptCancelled, RsnSelfTrade, result.contra_session, message.frame.header.session_seq,
+               message, result, result.contra_id, result.price, result.quantity,
+               result.contra_leaves, 1, 1, 1, 1, index, commit);
   endfunction
 
   function void expand(tb_jrn_msg_t message, crl_result_t result, int unsigned index,
@@ -647,14 +767,16 @@ class crl_tb_scoreboard;
       ResCancel: begin
         add_report(RptCancelled, result.reason, result.order_session, owner_seq, message, result,
                    result.order_id, result.price, result.quantity, 0, 0, 1, 1, 1, index, commit);
+        if (result.flags.stp_contra) contra_report(message, result, index, commit);
         if (result.flags.was_resting)
           add_feed(FeedDelete, message, result, result.order_id, result.price, result.display, 0, 1,
                    1, 0, 1, commit);
       end
       ResReduce: begin
-        add_report(RptModified, 8'h00, result.order_session, owner_seq, message, result,
+        add_report(RptModified, result.reason, result.order_session, owner_seq, message, result,
                    result.order_id, result.price, result.quantity, result.leaves, 1, 1, 1, 1, index,
                    commit);
+        if (result.flags.stp_contra) contra_report(message, result, index, commit);
         if (result.quantity != 0)
           add_feed(FeedReduce, message, result, result.order_id, result.price, result.quantity,
                    result.display, 1, 1, 1, 0, commit);
@@ -665,7 +787,7 @@ class crl_tb_scoreboard;
       end
       ResReject: begin
         add_report(RptRejected, result.reason, requester, request_seq, message, result,
-                   result.order_id, 0, 0, 0, 0, 0, 0, result.pool_op != PoolFree, index, commit);
+                   result.order_id, 0, 0, 0, 1, 1, 1, result.pool_op != PoolFree, index, commit);
       end
       ResState: begin
         add_feed(FeedState, message, result, 0, 0, 0, 32'(result.state), 0, 0, 1, 0, commit);
@@ -755,10 +877,7 @@ class crl_tb_scoreboard;
     crl_report_t want;
     want = expected.report;
     if (seen.report_type != want.report_type) return "type";
-    if (seen.reason != want.reason &&
-        !(want.reason inside {RsnUnknownOrder, RsnUnknownOrder} &&
-          seen.reason inside {RsnUnknownOrder, RsnUnknownOrder}))
-      return "reason";
+    if (seen.reason != want.reason) return "reason";
     if (seen.session != want.session) return "session";
     if (seen.session_seq != want.session_seq) return "session_seq";
     if (seen.timestamp != want.timestamp) return "timestamp";
@@ -829,6 +948,7 @@ class crl_tb_scoreboard;
         // A failed port loses its queued and later reports
         if (difference != "" && port_failed[port]) begin
           dropped_reports++;
+          ledger_gap[int'(expected_reports[want].report.session)] = 1'b1;
           expected_reports.delete(want);
           expected_port.delete(want);
           continue;
@@ -860,6 +980,9 @@ class crl_tb_scoreboard;
                    expected_reports[want].commit_cycle
                    ));
         matched_reports++;
+        sent_reports.push_back('{report: observed_reports[seen].report,
+                               gseq: expected_reports[want].gseq,
+                               serial: expected_reports[want].serial});
         expected_reports.delete(want);
         expected_port.delete(want);
         observed_reports.delete(seen);
@@ -905,6 +1028,333 @@ class crl_tb_scoreboard;
       void'(expected_feed.pop_front());
       void'(observed_feed.pop_front());
     end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Engine books through the backdoor
+  // --------------------------------------------------------------------------
+
+  // Ladder row of one instrument side, as the level and bitmap RAMs index it
+  function int engine_row(int instrument, bit side);
+    return instrument * 2 + side;
+  endfunction
+
+  function void engine_mismatch(ref int mismatches, input string text);
+    mismatches++;
+    if (mismatches <= 8) tb_error({"engine book: ", text});
+  endfunction
+
+  // Walks every occupied level of the engine and compares it with the feed
+  // book, then checks that no order row is in use outside a level
+  function int compare_engine();
+    int          mismatches;
+    int          resting;
+    int          in_use;
+    int unsigned slot_mask;
+    mismatches = 0;
+    resting    = 0;
+    engine_hidden.delete();
+    if (engine_view == null) begin
+      tb_error("engine book: no backdoor to the engine RAMs, books not compared");
+      return 1;
+    end
+    slot_mask = (1 << model.slot_bits) - 1;
+
+    for (int instrument = 0; instrument < int'(cfg.NumInstruments); instrument++) begin
+      for (int side = 0; side < 2; side++) begin
+        logic [MaxTicks-1:0] occupied;
+        occupied = engine_view.bitmap_row(engine_row(instrument, side));
+        for (int tick = 0; tick < int'(cfg.NumTicks); tick++) begin
+          crl_level_t  level;
+          string       seen;
+          string       expected;
+          int unsigned slot;
+          int unsigned last;
+          longint      visible;
+          longint      hidden;
+          expected = book.level_text(instrument, side, tick);
+          if (!occupied[tick]) begin
+            if (expected != "")
+              engine_mismatch(mismatches, $sformatf(
+                              "%0d side %0d tick %0d: bitmap clear, feed has [%s]",
+                              instrument,
+                              side,
+                              tick,
+                              expected
+                              ));
+            continue;
+          end
+
+          // Level queue from head through the next links
+          level   = engine_view.level_entry(engine_row(instrument, side) * cfg.NumTicks + tick);
+          seen    = "";
+          visible = 0;
+          hidden  = 0;
+          slot    = int'(level.head);
+          last    = slot;
+          for (int count = 0; count < int'(level.count); count++) begin
+            crl_order_t      row;
+            longint unsigned id;
+            if (slot >= cfg.NumOrders || count >= int'(cfg.NumOrders)) begin
+              engine_mismatch(
+                  mismatches, $sformatf(
+                  "%0d side %0d tick %0d: link to slot %0d", instrument, side, tick, slot));
+              break;
+            end
+            row = engine_view.order_row(slot);
+            if (!row.in_use || int'(row.instrument) != instrument || row.side != side ||
+                int'(row.tick) != tick)
+              engine_mismatch(mismatches, $sformatf(
+                              "%0d side %0d tick %0d: slot %0d row has in_use %0b instrument %0d side %0d tick %0d",
+                              instrument,
+                              side,
+                              tick,
+                              slot,
+                              row.in_use,
+                              row.instrument,
+                              row.side,
+                              row.tick
+                              ));
+            id = longint'((int'(row.generation) & model.gen_mask) << model.slot_bits | slot);
+            seen = {seen, $sformatf(" %0h:%0d", id, row.visible)};
+            engine_hidden[id] = longint'(row.hidden);
+            visible += longint'(row.visible);
+            hidden += longint'(row.hidden);
+            resting++;
+            last = slot;
+            slot = engine_view.level_next(slot) & slot_mask;
+          end
+
+          if (seen != expected)
+            engine_mismatch(mismatches, $sformatf(
+                            "%0d side %0d tick %0d: engine has [%s], feed has [%s]",
+                            instrument,
+                            side,
+                            tick,
+                            seen,
+                            expected
+                            ));
+          else if (level.count == 0 || int'(level.tail) != int'(last) ||
+                   longint'(level.visible) != visible || longint'(level.hidden) != hidden)
+            engine_mismatch(mismatches, $sformatf(
+                            "%0d side %0d tick %0d: level entry count %0d tail %0d visible %0d hidden %0d, orders give tail %0d visible %0d hidden %0d",
+                            instrument,
+                            side,
+                            tick,
+                            level.count,
+                            level.tail,
+                            level.visible,
+                            level.hidden,
+                            last,
+                            visible,
+                            hidden
+                            ));
+        end
+      end
+    end
+
+    // Rows in use outside every level
+    in_use = 0;
+    for (int slot = 0; slot < int'(cfg.NumOrders); slot++)
+    if (engine_view.order_row(slot).in_use) in_use++;
+    if (in_use != resting)
+      engine_mismatch(mismatches, $sformatf(
+                      "%0d order rows in use, %0d orders rest in the levels", in_use, resting));
+    engine_orders = resting;
+    return mismatches;
+  endfunction
+
+  // Trading state, reference price and last trade price of every defined
+  // instrument
+  function int compare_instruments();
+    int mismatches;
+    mismatches = 0;
+    for (int instrument = 0; instrument < int'(cfg.NumInstruments); instrument++) begin
+      crl_inst_dyn_t row;
+      string         difference;
+      if (!model.inst_def[instrument].defined) continue;
+      row        = engine_view.instrument_state(instrument);
+      difference = "";
+      if (row.state != model.inst_state[instrument]) difference = "trading state";
+      else if (row.ref_valid != model.ref_valid[instrument]) difference = "reference valid";
+      else if (row.ref_valid && int'(row.ref_tick) != model.ref_tick[instrument])
+        difference = "reference tick";
+      else if (model.traded[instrument] &&
+               int'(row.last_price) != model.last_trade_price[instrument])
+        difference = "last trade price";
+      if (difference != "")
+        engine_mismatch(mismatches, $sformatf(
+                        "instrument %0d %s: engine state %0d ref %0b/%0d last %0d, model state %0d ref %0b/%0d last %0d",
+                        instrument,
+                        difference,
+                        row.state,
+                        row.ref_valid,
+                        row.ref_tick,
+                        $signed(
+                            row.last_price
+                        ),
+                        model.inst_state[instrument],
+                        model.ref_valid[instrument],
+                        model.ref_tick[instrument],
+                        model.last_trade_price[instrument]
+                        ));
+    end
+    return mismatches;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Quantity conservation on the engine's reports
+  // --------------------------------------------------------------------------
+
+  // Reports are applied in sequence order. The first report of a modify that
+  // re-enters the order sets the new original quantity, because the order
+  // restarts with the modify's quantity on top of what it has done so far.
+  function void apply_report(tb_sent_report_t sent);
+    crl_frame_t       request;
+    crl_report_t      report;
+    crl_body_new_t    new_body;
+    crl_body_modify_t modify_body;
+    longint unsigned  id;
+    bit               own;
+    report = sent.report;
+    id     = longint'(report.body.order_id);
+    if (report.report_type inside {RptRejected, RptMassDone} || id == 0) return;
+    if (!requests.exists(sent.gseq)) return;
+    request     = requests[sent.gseq];
+    new_body    = crl_body_new_t'(request.body);
+    modify_body = crl_body_modify_t'(request.body);
+    own         = report.session_seq != 0 && report.session == request.header.session;
+
+    if (!ledger.exists(id)) begin
+      ledger[id]         = '{default: 0};
+      ledger[id].session = int'(report.session);
+      if (own && request.header.msg_type == MsgNewOrder) begin
+        ledger[id].known    = 1'b1;
+        ledger[id].original = longint'(new_body.quantity);
+      end
+    end
+    if (own && request.header.msg_type == MsgModify && longint'(modify_body.order_id) == id &&
+        ledger[id].modify_gseq != longint'(sent.gseq)) begin
+      ledger[id].modify_gseq = longint'(sent.gseq);
+      if (!(report.report_type == RptModified && report.body.quantity != 0))
+        ledger[id].original = ledger[id].filled + ledger[id].cancelled +
+                              longint'(modify_body.quantity);
+    end
+
+    case (report.report_type)
+      RptFill:                   ledger[id].filled += longint'(report.body.quantity);
+      RptCancelled, RptModified: ledger[id].cancelled += longint'(report.body.quantity);
+      default:                   ;
+    endcase
+    ledger[id].leaves = longint'(report.body.leaves);
+  endfunction
+
+  // Original = filled + cancelled + resting for every order whose session
+  // got all its reports, with resting from the feed book and the engine's
+  // hidden quantity
+  function int check_conservation();
+    int mismatches;
+    mismatches    = 0;
+    ledger_orders = 0;
+    sent_reports.sort(item) with (item.serial);
+    foreach (sent_reports[i]) apply_report(sent_reports[i]);
+    sent_reports.delete();
+
+    foreach (ledger[id]) begin
+      longint resting;
+      int     session;
+      session = ledger[id].session;
+      if (!ledger[id].known || ledger_gap.exists(session)) continue;
+      if (session < int'(cfg.NumSessions) && model.session_def[session].port < cfg.NumPorts &&
+          port_failed[model.session_def[session].port])
+        continue;
+      ledger_orders++;
+      resting = 0;
+      if (book.book_orders.exists(longint'(id))) begin
+        resting = book.book_orders[longint'(id)].visible;
+        if (engine_hidden.exists(id)) resting += engine_hidden[id];
+      end
+      if (ledger[id].original != ledger[id].filled + ledger[id].cancelled + resting ||
+          ledger[id].leaves != resting) begin
+        mismatches++;
+        if (mismatches <= 8)
+          tb_error($sformatf(
+                   "conservation: order %0h of session %0d original %0d, reports fill %0d cancel %0d, rests %0d, last leaves %0d",
+                   id,
+                   session,
+                   ledger[id].original,
+                   ledger[id].filled,
+                   ledger[id].cancelled,
+                   resting,
+                   ledger[id].leaves
+                   ));
+      end
+    end
+    return mismatches;
+  endfunction
+
+  // Quiet checkpoint: feed book against the engine and the reports
+  function int check_engine_books();
+    int mismatches;
+    mismatches = compare_engine();
+    if (engine_view != null) mismatches += compare_instruments();
+    mismatches += check_conservation();
+    return mismatches;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Expected counters
+  // --------------------------------------------------------------------------
+
+  // Counter i of the register map, or -1 where the testbench cannot know it
+  function longint expected_counter(int index);
+    longint unsigned total;
+    total = 0;
+    case (index)
+      0: foreach (count_accept[i]) total += count_accept[i];
+      1: foreach (count_reject[i]) total += count_reject[i];
+      2: total = count_duplicate;
+      3: total = count_throttled;
+      4: total = count_heartbeat;
+      5: total = count_late;
+      6, 9: total = messages;
+      7: total = count_front_reject;
+      8: total = count_fill;
+      10: return -1;
+      11: total = count_feed;
+      12: return -1;
+      13: total = 0;
+      default: return -1;
+    endcase
+    return longint'(total);
+  endfunction
+
+  function longint expected_reason_count(int reason);
+    return count_reason.exists(reason) ? longint'(count_reason[reason]) : 0;
+  endfunction
+
+  function longint expected_port_accept(int port);
+    return (port < int'(cfg.NumPorts)) ? longint'(count_accept[port]) : -1;
+  endfunction
+
+  function longint expected_port_reject(int port);
+    return (port < int'(cfg.NumPorts)) ? longint'(count_reject[port]) : -1;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Release order of equal timestamps
+  // --------------------------------------------------------------------------
+
+  // Order in which the sequencer must release frames that reach it together,
+  // by effective timestamp, then rank, then arrival on one port
+  function void predict_release(ref tb_sent_t frames[$]);
+    frames.sort(
+    item
+    ) with ({
+      item.frame.timestamp,
+      8'(release_rank(cfg.NumPorts, item.port, item.frame.timestamp)),
+      item.accept_cycle
+    });
   endfunction
 
   // --------------------------------------------------------------------------
@@ -999,6 +1449,9 @@ class crl_tb_scoreboard;
     $display(
         "scoreboard: %0d messages, %0d reports, %0d feed events matched, %0d reports dropped on failed ports",
         messages, matched_reports, matched_feed, dropped_reports);
+    $display(
+        "scoreboard: %0d resting orders compared in the engine, %0d orders checked for conservation",
+        engine_orders, ledger_orders);
   endfunction
 
 endclass
