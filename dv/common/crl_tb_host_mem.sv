@@ -32,15 +32,31 @@ module crl_tb_host_mem
   // State
   // --------------------------------------------------------------------------
 
-  crl_axi_addr_t                addresses       [$];
-  bit            [AxiDataW-1:0] beats           [$];
-  bit                           beat_last       [$];
-  tb_response_t                 responses       [$];
-  bit            [AxiDataW-1:0] memory          [longint unsigned];
-  int unsigned                  outstanding;
-  int unsigned                  max_outstanding;
-  crl_axi_addr_t                reads           [$];
-  int unsigned                  read_beat;
+  crl_axi_addr_t                  addresses              [$];
+  bit              [AxiDataW-1:0] beats                  [$];
+  bit                             beat_last              [$];
+  tb_response_t                   responses              [$];
+  bit              [AxiDataW-1:0] memory                 [longint unsigned];
+  int unsigned                    outstanding;
+  int unsigned                    max_outstanding;
+  crl_axi_addr_t                  reads                  [$];
+  longint unsigned                read_due               [$];
+  bit                             read_error             [$];
+  int unsigned                    read_beat;
+
+  // Read side settings, written by the testbench top
+  int unsigned                    ar_ready_percent = 100;
+  int unsigned                    r_valid_percent = 100;
+  int unsigned                    r_delay_max = 0;
+  longint unsigned                read_error_bursts      [$];
+  bit                             read_error_always;
+  bit                             reads_allowed;
+  longint unsigned                read_bursts;
+  longint unsigned                read_errors_sent;
+
+  function automatic void poke(longint unsigned address, bit [AxiDataW-1:0] data);
+    memory[address] = data;
+  endfunction
 
   function automatic void clear();
     addresses.delete();
@@ -48,8 +64,15 @@ module crl_tb_host_mem
     beat_last.delete();
     responses.delete();
     reads.delete();
+    read_due.delete();
+    read_error.delete();
     outstanding = 0;
     read_beat   = 0;
+  endfunction
+
+  function automatic bit listed(longint unsigned numbers[$], longint unsigned number);
+    foreach (numbers[i]) if (numbers[i] == number) return 1'b1;
+    return 1'b0;
   endfunction
 
   function automatic bit inject(longint unsigned number);
@@ -151,29 +174,54 @@ module crl_tb_host_mem
       end
 
       // Reads, answered from committed memory
-      if (axi_req_i.ar_valid && axi_rsp_o.ar_ready) reads.push_back(axi_req_i.ar);
+      if (axi_req_i.ar_valid && axi_rsp_o.ar_ready) begin
+        crl_axi_addr_t   request;
+        longint unsigned start;
+        request = axi_req_i.ar;
+        start   = request.addr;
+        if (!reads_allowed) tb_error($sformatf("journal AXI: read at %0h outside replay", start));
+        if (request.burst != AxiBurstIncr)
+          tb_error($sformatf("journal AXI: read burst type %0d", request.burst));
+        if (request.size != 3'($clog2(BeatBytes)))
+          tb_error($sformatf("journal AXI: read beat size %0d", request.size));
+        if (request.len > 7)
+          tb_error($sformatf("journal AXI: read burst of %0d beats", request.len + 1));
+        if (start % BeatBytes != 0)
+          tb_error($sformatf("journal AXI: unaligned read address %0h", start));
+        if ((start / 4096) != ((start + (request.len + 1) * BeatBytes - 1) / 4096))
+          tb_error($sformatf("journal AXI: read burst at %0h crosses 4 KB", start));
+        reads.push_back(request);
+        read_due.push_back(cycle + $urandom_range(r_delay_max));
+        read_error.push_back(read_error_always || listed(read_error_bursts, read_bursts));
+        read_bursts++;
+      end
       if (axi_rsp_o.r_valid && axi_req_i.r_ready) begin
         next.r_valid = 1'b0;
+        if (axi_rsp_o.r_resp != AxiRespOkay) read_errors_sent++;
         if (axi_rsp_o.r_last) begin
           void'(reads.pop_front());
+          void'(read_due.pop_front());
+          void'(read_error.pop_front());
           read_beat = 0;
         end else begin
           read_beat++;
         end
       end
-      if (!next.r_valid && reads.size() != 0) begin
+      if (!next.r_valid && reads.size() != 0 && read_due[0] <= cycle && $urandom_range(
+              99
+          ) < r_valid_percent) begin
         longint unsigned address;
         address      = reads[0].addr + read_beat * BeatBytes;
         next.r_valid = 1'b1;
         next.r_id    = reads[0].id;
         next.r_data  = memory.exists(address) ? memory[address] : '0;
-        next.r_resp  = AxiRespOkay;
+        next.r_resp  = read_error[0] ? AxiRespSlvErr : AxiRespOkay;
         next.r_last  = (read_beat == int'(reads[0].len));
       end
 
       next.aw_ready = ($urandom_range(99) < mem_aw_ready_percent);
       next.w_ready  = ($urandom_range(99) < mem_w_ready_percent);
-      next.ar_ready = 1'b1;
+      next.ar_ready = ($urandom_range(99) < ar_ready_percent);
       axi_rsp_o <= next;
     end
   end

@@ -14,6 +14,12 @@ module tb_top;
 `ifdef CRL_BUILD_SMALL
   `define CRL_TB_BUILD crl_small
   localparam crl_cfg_t Cfg = CfgSmall;
+`elsif CRL_BUILD_LARGE
+  `define CRL_TB_BUILD crl_large
+  localparam crl_cfg_t Cfg = CfgLarge;
+`elsif CRL_BUILD_LEAN
+  `define CRL_TB_BUILD crl_lean
+  localparam crl_cfg_t Cfg = CfgLean;
 `else
   `define CRL_TB_BUILD crl_default
   localparam crl_cfg_t Cfg = CfgDefault;
@@ -136,6 +142,33 @@ module tb_top;
       .apb_rsp_i(apb_rsp)
   );
 
+  // Host memory settings
+  // The shared memory model does not import this package, so its read
+  // settings and the test's ring edits are handed over here, on the edge
+  // on which the model does not run.
+  always @(negedge clk) begin
+    u_mem.ar_ready_percent  = host_ar_ready_percent;
+    u_mem.r_valid_percent   = host_r_valid_percent;
+    u_mem.r_delay_max       = host_r_delay_max;
+    u_mem.read_error_bursts = host_read_error_bursts;
+    u_mem.read_error_always = host_read_error_always;
+    u_mem.reads_allowed     = host_reads_allowed;
+    host_read_bursts        = u_mem.read_bursts;
+    host_read_errors_sent   = u_mem.read_errors_sent;
+    host_irq                = irq;
+    while (host_pokes.size() != 0) begin
+      tb_poke_t poke;
+      poke = host_pokes.pop_front();
+      u_mem.poke(poke.address, poke.data);
+    end
+  end
+
+  // Nothing is written to the ring in replay mode
+  always @(posedge clk) begin
+    if (rst_n && host_reads_allowed && axi_req.aw_valid)
+      tb_error("journal AXI: write address offered in replay mode");
+  end
+
   // --------------------------------------------------------------------------
   // Watchdog and reset checks
   // --------------------------------------------------------------------------
@@ -168,10 +201,6 @@ module tb_top;
                  "feed or journal active %0d cycles after reset", cycle - reset_release_cycle));
     end
   end
-
-  // --------------------------------------------------------------------------
-  // Testbench configuration
-  // --------------------------------------------------------------------------
 
   // --------------------------------------------------------------------------
   // Main

@@ -1,5 +1,6 @@
 +define+CRL_TB_REGS_DPI
 +incdir+dv/common
++incdir+dv/top
 -f rtl/crl_default.f
 sw/crl_regs_dpi.c
 dv/common/crl_tb_pkg.sv

@@ -20,6 +20,23 @@ package tb_top_pkg;
   localparam real             FillTarget             = 4.0;
   localparam real             RateTolerance          = 0.01;
 
+  // Host memory read side and test writes, passed on by tb_top
+  typedef struct {
+    longint unsigned address;
+    bit [127:0]      data;
+  } tb_poke_t;
+
+  int unsigned     host_ar_ready_percent = 100;
+  int unsigned     host_r_valid_percent  = 100;
+  int unsigned     host_r_delay_max;
+  longint unsigned host_read_error_bursts[$];
+  bit              host_read_error_always;
+  bit              host_reads_allowed;
+  longint unsigned host_read_bursts;
+  longint unsigned host_read_errors_sent;
+  bit              host_irq;
+  tb_poke_t        host_pokes[$];
+
   class crl_tb_env;
 
     crl_cfg_t cfg;
@@ -321,6 +338,10 @@ package tb_top_pkg;
       repeat (count) @(tick);
     endtask
 
+    task wait_refill_boundary();
+      while (now_ns % 1024 > 64) @(tick);
+    endtask
+
     // Waits until every frame is out and every expected output is matched
     task drain(int timeout = 200_000, string what = "outputs");
       int quiet;
@@ -514,7 +535,7 @@ package tb_top_pkg;
         end else if (rich && kind < 30) begin
           frame = make_new_order(0, 0, instrument, side, OrdLimit, TifFok,
                                  price_at(instrument, level), quantity);
-        end else if (rich && kind < 36) begin
+        end else if (rich && kind < 36 && cfg.EnIceberg) begin
           frame = make_new_order(
               0,
               0,
@@ -528,7 +549,7 @@ package tb_top_pkg;
               quantity * 3,
               quantity
           );
-        end else if (rich && kind < 40 && session inside {2, 3}) begin
+        end else if (rich && kind < 40 && session inside {2, 3} && cfg.EnStp) begin
           frame = limit(
               instrument,
               side,
@@ -732,7 +753,10 @@ package tb_top_pkg;
       port_queue[0].push_back(make_item(frame, ExpSilent, RsnNone, 0, 0));
       drain();
 
-      // Throttle: a burst of two tokens, refilled one per 1,024 ns
+      // Throttle: a burst of two tokens, refilled one per 1,024 ns. The three
+      // frames start just after a refill boundary, so no token comes back
+      // between them.
+      wait_refill_boundary();
       submit(4, limit(0, SideBuy, 11, 5), 0);
       submit(4, limit(0, SideBuy, 11, 5), 0);
       submit_reject(4, limit(0, SideBuy, 11, 5), RsnThrottled);
@@ -1499,6 +1523,10 @@ package tb_top_pkg;
         tb_error($sformatf("sweep: %0.2f cycles per fill, target %0.2f", interval, FillTarget));
     endtask
 
+    `include "tb_top_targets.svh"
+    `include "tb_top_replay.svh"
+    `include "tb_top_directed.svh"
+
     // -------------------------------------------------------------------------
     // Dispatch
     // -------------------------------------------------------------------------
@@ -1536,6 +1564,29 @@ package tb_top_pkg;
           "top_auction_uncross":           test_auction_uncross();
           "top_halt_in_flight_state":      test_halt_in_flight_state();
           "top_ingress_rate":              test_ingress_rate();
+          "top_random_16inst":             test_random(16, 1200);
+          "top_mass_cancel_session_rate":  test_mass_cancel_rate(1);
+          "top_mass_cancel_inst_rate":     test_mass_cancel_rate(0);
+          "top_mass_cancel_one_inst_rate": test_mass_cancel_one_inst_rate();
+          "top_review_rules":              test_review_rules();
+          "top_auction_rate":              test_auction_rate();
+          "top_review_p1":                 test_review_p1();
+          "top_review_p2":                 test_review_p2();
+          "top_review_p3":                 test_review_p3();
+          "top_review_p4":                 test_review_p4();
+          "top_replay":                    test_replay(0);
+          "top_replay_outputs":            test_replay(1);
+          "top_replay_divergence":         test_replay_divergence();
+          "top_replay_read_error":         test_replay_read_error();
+          "top_replay_session_down":       test_replay_session_down();
+          "top_replay_reset_midway":       test_replay_reset_midway();
+          "top_lean_unsupported":          test_lean_unsupported();
+          "top_counters":                  test_counters();
+          "top_equal_timestamps":          test_equal_timestamps();
+          "top_seq_blocked_head":          test_seq_blocked_head();
+          "top_seq_raised_disconnect":     test_seq_raised_disconnect();
+          "top_seq_watermark_equal":       test_seq_watermark_equal();
+          "top_reset_port_kinds":          test_reset_port_kinds();
           default:                         $fatal(1, "unknown test %s", name);
         endcase
       end else begin

@@ -1,6 +1,7 @@
 +define+CRL_BUILD_SMALL
 +define+CRL_TB_REGS_DPI
 +incdir+dv/common
++incdir+dv/top
 -f rtl/crl_small.f
 sw/crl_regs_dpi.c
 dv/common/crl_tb_pkg.sv

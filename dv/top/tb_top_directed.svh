@@ -1,0 +1,623 @@
+// ============================================================================
+// tb_top_directed.svh
+// Build options, registers, release order and resets
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// Stamped frames
+// ----------------------------------------------------------------------------
+
+function void submit_at(int session, crl_frame_t frame, logic [63:0] stamp);
+  tb_item_t item;
+  frame.header.session     = 16'(session);
+  frame.header.session_seq = links[session].next_seq;
+  frame.timestamp          = stamp;
+  links[session].next_seq++;
+  item       = make_item(frame, ExpSequenced, RsnNone, 0, 0);
+  item.stamp = 1'b0;
+  port_queue[links[session].port].push_back(item);
+endfunction
+
+function void heartbeat_at(int port, logic [63:0] stamp);
+  tb_item_t item;
+  item                 = make_item(make_header(MsgHeartbeat, 0, 0), ExpSilent, RsnNone, 0, 0);
+  item.stamp           = 1'b0;
+  item.frame.timestamp = stamp;
+  port_queue[port].push_back(item);
+endfunction
+
+// A plain session bound to the port
+function int session_on_port(int port);
+  for (int s = 0; s < session_count; s++)
+  if (links[s].port == port && session_table[s].enable && session_table[s].throttle_rate == 0)
+    return s;
+  return -1;
+endfunction
+
+function int journaled_gseq(int session, int unsigned seq);
+  foreach (scoreboard.journal_log[i])
+  if (scoreboard.journal_log[i].frame.header.session == session &&
+        scoreboard.journal_log[i].frame.header.session_seq == seq)
+    return int'(scoreboard.journal_log[i].gseq);
+  return -1;
+endfunction
+
+task quiet_links();
+  offset_max_ns  = 0;
+  link_delay_max = 0;
+  randomize_links();
+  for (int port = 0; port < int'(cfg.NumPorts); port++) port_heartbeat_interval[port] = 0;
+  backpressure(100, 0, 100, 2);
+endtask
+
+// ----------------------------------------------------------------------------
+// Lean build
+// ----------------------------------------------------------------------------
+
+function crl_frame_t make_indicative(int instrument);
+  crl_frame_t     frame;
+  crl_body_mass_t body;
+  frame           = make_header(MsgIndicative, 0, 0);
+  body            = '0;
+  body.instrument = 16'(instrument);
+  frame.body      = body;
+  return frame;
+endfunction
+
+function void expect_first_reason(string what, int gseq, crl_reason_e reason);
+  foreach (scoreboard.journal_log[i]) begin
+    if (int'(scoreboard.journal_log[i].gseq) != gseq) continue;
+    if (scoreboard.journal_log[i].results.size() == 0 ||
+        scoreboard.journal_log[i].results[0].tag != (JrnResultTag | 8'(ResReject)) ||
+        scoreboard.journal_log[i].results[0].reason != reason)
+      tb_error($sformatf(
+               "%s (gseq %0d): first result %0h, expected a reject with reason %0h",
+               what,
+               gseq,
+               (scoreboard.journal_log[i].results.size() != 0) ?
+                         scoreboard.journal_log[i].results[0] : '0,
+               reason
+               ));
+    return;
+  end
+  tb_error($sformatf("%s: gseq %0d not journaled", what, gseq));
+endfunction
+
+// Each removed feature is asked for once and refused
+task test_lean_unsupported();
+  logic        [31:0] interval;
+  int unsigned        iceberg_seq;
+  int unsigned        stp_seq;
+  int                 admin_gseq;
+  int                 waited;
+  crl_frame_t         frame;
+  if (cfg.EnAuction || cfg.EnIceberg || cfg.EnStp || cfg.EnPriceBand)
+    $fatal(1, "top_lean_unsupported needs the lean build");
+  configure();
+
+  iceberg_seq = links[0].next_seq;
+  submit(0, make_new_order(0, 0, 3, SideBuy, OrdIceberg, TifDay, price_at(3, 10), 30, 10));
+  stp_seq = links[2].next_seq;
+  submit(2, limit(3, SideBuy, 11, 10, TifDay, StpCancelResting));
+  drain();
+  expect_first_reason("iceberg", journaled_gseq(0, iceberg_seq), RsnUnsupported);
+  expect_first_reason("self-trade mode", journaled_gseq(2, stp_seq), RsnUnsupported);
+
+  // Call state and an indicative request; the indicative frame is not
+  // handed to the scoreboard, which skips indicative inputs
+  admin(make_state(5, StateCall));
+  drain();
+  admin_gseq = int'(scoreboard.journal_log[$].gseq);
+  expect_first_reason("trading state call", admin_gseq, RsnUnsupported);
+  frame = make_indicative(5);
+  frame.header.session = 16'(admin_session);
+  mailbox(frame);
+  waited = 0;
+  while (scoreboard.journal_log[$].frame.header.msg_type != MsgIndicative && waited < 20_000) begin
+    @(tick);
+    waited++;
+  end
+  if (scoreboard.journal_log[$].frame.header.msg_type != MsgIndicative)
+    tb_error("lean: the indicative request was not journaled");
+  else
+    expect_first_reason("indicative request", int'(scoreboard.journal_log[$].gseq), RsnUnsupported);
+  drain();
+
+  // Registers of removed features read zero
+  write_reg("INDICATIVE", 400);
+  read_reg("INDICATIVE", interval);
+  if (interval != 0) tb_error($sformatf("lean: INDICATIVE reads %0h after a write", interval));
+
+  // Bands are ignored: an order far outside instrument 2's band rests
+  submit(1, limit(2, SideBuy, mid_tick + 12, 5));
+  drain();
+  if (find_resting(1, 2, mid_tick + 12) < 0)
+    tb_error("lean: an order outside the ignored band does not rest in the model");
+endtask
+
+// ----------------------------------------------------------------------------
+// Counters and status registers
+// ----------------------------------------------------------------------------
+
+task expect_reg(string name, logic [31:0] value, int unsigned index = 0);
+  logic [31:0] data;
+  read_reg(name, data, 0, index);
+  if (data != value)
+    tb_error($sformatf("register %s[%0d] reads %08h, expected %08h", name, index, data, value));
+endtask
+
+task check_reset_values();
+  expect_reg("ID", DeviceId);
+  expect_reg("STATUS", 32'h1);
+  expect_reg("IRQ_STATUS", 32'h1);
+  expect_reg("IRQ_ENABLE", 32'h0);
+  expect_reg("SKEW", 32'h0);
+  expect_reg("FUTURE_BOUND", 32'h000F_4240);
+  expect_reg("IDLE_BOUND", 32'h0);
+  expect_reg("PORT_TIMEOUT", 32'h0001_0000);
+  expect_reg("RING_BASE_LOW", 32'h0);
+  expect_reg("RING_BASE_HIGH", 32'h0);
+  expect_reg("RING_SIZE", 32'h0001_0000);
+  expect_reg("HOST_READ_PTR", 32'h0);
+  expect_reg("WRITE_PTR", 32'h0);
+  expect_reg("COMMIT_PTR", 32'h0);
+  expect_reg("JOURNAL_CTRL", 32'h4);
+  expect_reg("REPLAY_CTRL", 32'h0);
+  expect_reg("REPLAY_BEGIN", 32'h0);
+  expect_reg("REPLAY_END", 32'h0);
+  expect_reg("INDICATIVE", 32'h0);
+  expect_reg("PORT_FAILED", 32'h0);
+  expect_reg("COD_REQUEST", 32'h0);
+  expect_reg("MAILBOX_CTRL", 32'h0);
+  for (int word = 0; word < 8; word++) expect_reg("MAILBOX_DATA0", 32'h0, word);
+  for (int i = 0; i < 28; i++) expect_reg("COUNTER_BASE", 32'h0, i);
+`ifdef CRL_TB_REGS_DPI
+  if (header_has("REPLAY_SEQ_LOW")) begin
+    logic [31:0] data;
+    transfer(1'b0, 16'(crl_reg_offset("REPLAY_SEQ_LOW")), '0, data, 1'b0);
+    if (data != 0) tb_error($sformatf("REPLAY_SEQ_LOW reads %08h after reset", data));
+    transfer(1'b0, 16'(crl_reg_offset("REPLAY_SEQ_LOW") + 4), '0, data, 1'b0);
+    if (data != 0) tb_error($sformatf("REPLAY_SEQ_HIGH reads %08h after reset", data));
+  end
+`endif
+endtask
+
+task expect_counter(string name, longint unsigned value);
+  longint unsigned data;
+  read_counter(name, data);
+  $display("counter %-18s %0d", name, data);
+  if (data != value) tb_error($sformatf("counter %s reads %0d, expected %0d", name, data, value));
+endtask
+
+function bit header_has(string name);
+`ifdef CRL_TB_REGS_DPI
+  if (crl_reg_offset(name) >= 0) return 1'b1;
+`endif
+  tb_error($sformatf("the register header has no %s", name));
+  return 1'b0;
+endfunction
+
+// Counter at a byte offset of the register header, low word first
+task read_counter_at(string base, int unsigned offset, output longint unsigned value);
+  logic [31:0] low;
+  logic [31:0] high;
+  int          address;
+  value = 0;
+`ifdef CRL_TB_REGS_DPI
+  address = crl_reg_offset(base);
+`else
+  address = -1;
+`endif
+  if (address < 0) begin
+    tb_error($sformatf("counters: the register header has no %s", base));
+    return;
+  end
+  transfer(1'b0, 16'(address + offset), '0, low, 1'b0);
+  transfer(1'b0, 16'(address + offset + 4), '0, high, 1'b0);
+  value = {high, low};
+endtask
+
+task expect_counter_at(string base, int unsigned offset, string what, longint unsigned value);
+  longint unsigned data;
+  read_counter_at(base, offset, data);
+  if (data != value) tb_error($sformatf("counter %s reads %0d, expected %0d", what, data, value));
+endtask
+
+int port_accepts[int];
+int port_rejects[int];
+int reason_rejects[int];
+
+function void counted_submit(int session, crl_frame_t frame, int delay = -1);
+  int port;
+  port = int'(links[session].port);
+  if (!port_accepts.exists(port)) port_accepts[port] = 0;
+  port_accepts[port]++;
+  submit(session, frame, delay);
+endfunction
+
+function void counted_reject(int session, crl_frame_t frame, crl_reason_e reason, int port = -1,
+                             bit keep_seq = 0);
+  int on_port;
+  on_port = (port < 0) ? int'(links[session].port) : port;
+  if (!port_rejects.exists(on_port)) port_rejects[on_port] = 0;
+  if (!reason_rejects.exists(int'(reason))) reason_rejects[int'(reason)] = 0;
+  port_rejects[on_port]++;
+  reason_rejects[int'(reason)]++;
+  submit_reject(session, frame, reason, port, keep_seq);
+endfunction
+
+task test_counters();
+  longint unsigned        expected_retry;
+  int                     accepted;
+  int                     rejected;
+  int                     late;
+  int                     front;
+  int                     fills;
+  int                     heartbeats;
+  int                     port;
+  crl_frame_t             frame;
+  logic            [31:0] data;
+
+  // A fresh reset without heartbeats, so every counter starts at zero
+  quiet_links();
+  apply_reset(20);
+  wait_init();
+  check_reset_values();
+
+  // Register rules
+  write_reg("SKEW", 32'd25_000);
+  expect_reg("SKEW", 32'd10_000);
+  write_reg("ID", 32'h0, 1);
+  transfer(1'b0, 16'h005C, '0, data, 1'b1);
+  write_reg("IRQ_STATUS", 32'h1);
+  expect_reg("IRQ_STATUS", 32'h0);
+  configure();
+  accepted   = 0;
+  rejected   = 0;
+  heartbeats = 0;
+  port_accepts.delete();
+  port_rejects.delete();
+  reason_rejects.delete();
+
+  // Matching traffic, front rejects and a journal error per round
+  mem_error_bursts = '{mem_bursts + 2, mem_bursts + 5};
+  for (int i = 0; i < 40; i++) begin
+    bit side;
+    side = i % 2;
+    counted_submit(
+        traffic_sessions[i%traffic_sessions.size()], limit(
+        3 + (i / 2) % 4, side, mid_tick + ((side == SideBuy) ? 0 : 1) - (i % 3), 1 + i % 5));
+    accepted++;
+  end
+  counted_submit(0, make_new_order(0, 0, cfg.NumInstruments, SideBuy, OrdLimit, TifDay, 2000, 5));
+  counted_submit(0, make_new_order(0, 0, 0, SideBuy, OrdLimit, TifDay, price_at(0, 10) + 3, 10));
+  accepted += 2;
+  drain();
+
+  // Ingress rejects, one of each kind
+  frame = limit(0, SideBuy, 10, 5);
+  frame.header.msg_type = MsgInstDefine;
+  counted_reject(0, frame, RsnMalformed);
+  counted_reject(cfg.NumSessions, limit(0, SideBuy, 10, 5), RsnUnknownSession, 0);
+  counted_reject(13, limit(0, SideBuy, 10, 5), RsnSessionDisabled);
+  counted_reject(0, limit(0, SideBuy, 10, 5), RsnWrongPort, (links[0].port + 1) % cfg.NumPorts);
+  frame = limit(0, SideBuy, 10, 5);
+  frame.header.session_seq = links[0].next_seq + 3;
+  counted_reject(0, frame, RsnSeqGap, -1, 1);
+  rejected += 5;
+  drain();
+
+  // Duplicate and throttle
+  counted_submit(0, limit(0, SideBuy, 10, 5));
+  accepted++;
+  frame = limit(0, SideBuy, 10, 5);
+  frame.header.session_seq = links[0].next_seq - 1;
+  port_queue[links[0].port].push_back(make_item(frame, ExpSilent, RsnNone, 0, 0));
+  drain();
+  wait_refill_boundary();
+  counted_submit(4, limit(0, SideBuy, 11, 5), 0);
+  counted_submit(4, limit(0, SideBuy, 11, 5), 0);
+  counted_reject(4, limit(0, SideBuy, 11, 5), RsnThrottled);
+  accepted += 2;
+  rejected++;
+  drain();
+
+  // Heartbeats
+  for (int i = 0; i < 5; i++) begin
+    port_queue[i%cfg.NumPorts].push_back(
+        make_item(make_header(MsgHeartbeat, 0, 0), ExpSilent, RsnNone, 0, 0));
+    heartbeats++;
+  end
+  drain();
+
+  // A frame stamped 6 us back on a port that has been quiet is late
+  wait_cycles(6000);
+  links[7].offset = -6000;
+  counted_submit(7, limit(5, SideBuy, 12, 3), 0);
+  accepted++;
+  drain();
+  links[7].offset = 0;
+
+  // Bookkeeping from the journal, whose records the scoreboard has
+  // compared with the model
+  late = 0;
+  front = 0;
+  fills = 0;
+  foreach (scoreboard.journal_log[i]) begin
+    crl_seq_flags_t flags;
+    flags = scoreboard.journal_log[i].frame.header.flags;
+    if (flags.late) late++;
+    foreach (scoreboard.journal_log[i].results[j]) begin
+      crl_jrn_result_t result;
+      result = scoreboard.journal_log[i].results[j];
+      if (result.tag == (JrnResultTag | 8'(ResFill))) fills++;
+      if (result.tag == (JrnResultTag | 8'(ResReject)) && result.reason >= 8'h10 &&
+          result.reason < 8'h20)
+        front++;
+    end
+  end
+  if (late == 0) tb_error("counters: no late frame was made");
+  if (fills == 0) tb_error("counters: no fill was made");
+  if (mem_errors_sent != 2)
+    tb_error($sformatf("counters: %0d journal error responses sent, expected 2", mem_errors_sent));
+  expected_retry = mem_errors_sent;
+
+  expect_counter("INGRESS_ACCEPT", accepted);
+  expect_counter("INGRESS_REJECT", rejected);
+  expect_counter("INGRESS_DUPLICATE", 1);
+  expect_counter("INGRESS_THROTTLED", 1);
+  expect_counter("HEARTBEAT", heartbeats);
+  expect_counter("LATE_FRAME", late);
+  expect_counter("RELEASE_MSG", scoreboard.messages);
+  expect_counter("FRONT_REJECT", front);
+  expect_counter("FILL", fills);
+  expect_counter("RETIRE_MSG", scoreboard.messages);
+  expect_counter("REPORT_DROP", 0);
+  expect_counter("FEED_EVENT", scoreboard.feed_log.size());
+  expect_counter("JOURNAL_RETRY", expected_retry);
+  expect_counter("REPLAY_MISMATCH", 0);
+
+  // Status after a quiet checkpoint
+  expect_reg("STATUS", 32'h1);
+  expect_reg("IRQ_STATUS", 32'h0);
+  expect_reg("WRITE_PTR", 32'(scoreboard.ring.position));
+  expect_reg("COMMIT_PTR", 32'(scoreboard.ring.position));
+  expect_reg("PORT_FAILED", 32'h0);
+  expect_reg("MAILBOX_CTRL", 32'h0);
+
+  // Ingress rejects by reason, and frames per port
+  if (!header_has("REASON_BASE") || !header_has("PORT_COUNT_BASE")) return;
+  for (int reason = RsnMalformed; reason <= RsnFutureTimestamp; reason++)
+    expect_counter_at("REASON_BASE", 8 * (reason - 1), $sformatf("reject reason %02h", reason),
+                      reason_rejects.exists(reason) ? reason_rejects[reason] : 0);
+  for (port = 0; port < int'(cfg.NumPorts); port++) begin
+    expect_counter_at("PORT_COUNT_BASE", 16 * port, $sformatf("port %0d accepted", port),
+                      port_accepts.exists(port) ? port_accepts[port] : 0);
+    expect_counter_at("PORT_COUNT_BASE", 16 * port + 8, $sformatf("port %0d rejected", port),
+                      port_rejects.exists(port) ? port_rejects[port] : 0);
+  end
+`ifdef CRL_TB_REGS_DPI
+  transfer(1'b0, 16'(crl_reg_offset("PORT_COUNT_BASE") + 16 * cfg.NumPorts), '0, data, 1'b1);
+`endif
+endtask
+
+// ----------------------------------------------------------------------------
+// Equal timestamps
+// ----------------------------------------------------------------------------
+
+task test_equal_timestamps();
+  int inputs;
+  quiet_links();
+  configure(2000);
+  inputs = int'(cfg.NumPorts) + 1;
+  for (int group = 0; group < 2 * inputs; group++) begin
+    logic [63:0] stamp;
+    int          order [$];
+    int          seen  [$];
+    int          ranked[$];
+
+    // The stamp's low bits pick the base port, so every base is used
+    stamp = now_ns + 64'd3000;
+    while (int'(stamp[5:0]) != group % 64) stamp++;
+    for (int port = 0; port < int'(cfg.NumPorts); port++) begin
+      int session;
+      session = session_on_port(port);
+      submit_at(session, limit(3 + port % 4, SideBuy, 2 + group % 8, 1), stamp);
+      submit_at(session, limit(3 + port % 4, SideBuy, 3 + group % 8, 1), stamp);
+    end
+    drain();
+
+    // Ports in rank order, each port's two frames together
+    for (int rank = 0; rank < inputs; rank++)
+    for (int port = 0; port < int'(cfg.NumPorts); port++)
+    if (release_rank(cfg.NumPorts, port, stamp) == rank) begin
+      ranked.push_back(port);
+      ranked.push_back(port);
+    end
+    foreach (scoreboard.journal_log[i])
+    if (scoreboard.journal_log[i].frame.timestamp == stamp) begin
+      crl_seq_flags_t flags;
+      flags = scoreboard.journal_log[i].frame.header.flags;
+      seen.push_back(int'(flags.port));
+    end
+    if (seen != ranked)
+      tb_error($sformatf(
+               "equal timestamps: stamp %0d released ports %p, rank order %p", stamp, seen, ranked
+               ));
+  end
+  submit(0, make_mass_cancel(0, 0, AllInstruments));
+  drain();
+endtask
+
+// ----------------------------------------------------------------------------
+// Sequencer cases from the protocol model
+// ----------------------------------------------------------------------------
+
+// Port 0 holds a head at t, port 1 has a heartbeat at t and the control
+// port a message below t, which must not wait for the port 0 head
+task test_seq_blocked_head();
+  logic        [63:0] stamp;
+  int unsigned        order_seq;
+  int                 order_gseq;
+  int                 admin_gseq;
+  quiet_links();
+  configure(0);
+  stamp     = now_ns + 64'd40_000;
+  order_seq = links[0].next_seq;
+  submit_at(0, limit(3, SideBuy, 10, 5), stamp);
+  heartbeat_at(links[1].port, stamp);
+  wait_cycles(400);
+  admin(make_ref_price(3, price_at(3, 20)));
+  wait_cycles(2000);
+  if (scoreboard.admin.size() != 0)
+    tb_error("blocked head: the control message waits behind the port 0 head");
+  if (journaled_gseq(0, order_seq) >= 0)
+    tb_error("blocked head: the port 0 head was released before port 1's watermark passed it");
+  drain();
+  order_gseq = journaled_gseq(0, order_seq);
+  admin_gseq = -1;
+  foreach (scoreboard.journal_log[i])
+    if (scoreboard.journal_log[i].frame.header.msg_type == MsgRefPrice)
+      admin_gseq = int'(scoreboard.journal_log[i].gseq);
+  if (!(admin_gseq >= 0 && order_gseq > admin_gseq))
+    tb_error($sformatf(
+             "blocked head: control message gseq %0d, port 0 head gseq %0d", admin_gseq, order_gseq
+             ));
+endtask
+
+// Cancel-on-disconnect of a session whose port last sent long ago
+task test_seq_raised_disconnect();
+  logic [63:0] old_stamp;
+  logic [63:0] newest;
+  int          found;
+  int          last_other;
+  int          session;
+  quiet_links();
+  configure(2000);
+  session = session_on_port(1 % cfg.NumPorts);
+  submit(session, limit(0, SideBuy, 12, 7), 0);
+  drain();
+  old_stamp = scoreboard.journal_log[$].frame.timestamp;
+  wait_cycles(5000);
+
+  // Other ports release above the old stamp
+  for (int i = 0; i < 5; i++) submit(session_on_port(0), limit(3, SideBuy, 10 + i, 1), 0);
+  drain();
+  newest                                              = scoreboard.journal_log[$].frame.timestamp;
+  last_other                                          = int'(scoreboard.journal_log[$].gseq);
+
+  scoreboard.disconnect_expected[links[session].port] = 1'b1;
+  write_reg("COD_REQUEST", 32'(session));
+  drain();
+  found = 0;
+  foreach (scoreboard.journal_log[i]) begin
+    crl_seq_flags_t flags;
+    tb_jrn_msg_t    message;
+    message = scoreboard.journal_log[i];
+    flags   = message.frame.header.flags;
+    if (message.frame.header.msg_type != MsgMassCancel || message.frame.header.session != session)
+      continue;
+    found++;
+    if (message.frame.header.session_seq != 0 || !flags.late ||
+        message.frame.timestamp <= old_stamp || message.frame.timestamp < newest ||
+        int'(message.gseq) <= last_other)
+      tb_error($sformatf(
+               "raised disconnect: mass cancel gseq %0d seq %0d late %0b at %0d (old stamp %0d, newest %0d, last gseq %0d)",
+               message.gseq,
+               message.frame.header.session_seq,
+               flags.late,
+               message.frame.timestamp,
+               old_stamp,
+               newest,
+               last_other
+               ));
+  end
+  if (found != 1) tb_error($sformatf("raised disconnect: %0d mass cancels journaled", found));
+  if (find_resting(session, 0, 12) >= 0)
+    tb_error("raised disconnect: the session's order still rests in the model");
+  scoreboard.disconnect_expected[links[session].port] = 1'b0;
+  submit_reject(session, limit(0, SideBuy, 12, 7), RsnSessionDisabled);
+endtask
+
+// An empty port's watermark equals the head's stamp; a lower-rank frame at
+// that stamp arrives later and is released first. The stamp lies behind
+// time_i so that the control port's watermark is already above it, and the
+// skew window keeps port 1's bound below it for about 4,500 cycles.
+task test_seq_watermark_equal();
+  logic        [63:0] stamp;
+  int unsigned        held_seq;
+  int unsigned        late_seq;
+  int                 held;
+  int                 lower;
+  int                 low_session;
+  int                 held_session;
+  quiet_links();
+  configure(10_000);
+  stamp = now_ns - 64'd1000;
+  while (release_rank(cfg.NumPorts, 1, stamp) >= release_rank(cfg.NumPorts, 0, stamp)) stamp--;
+  held_session = session_on_port(0);
+  low_session  = session_on_port(1);
+  held_seq     = links[held_session].next_seq;
+  submit_at(held_session, limit(3, SideBuy, 10, 5), stamp);
+  heartbeat_at(1, stamp);
+  wait_cycles(1000);
+  if (journaled_gseq(held_session, held_seq) >= 0)
+    tb_error("watermark equal: the head was released at a watermark equal to its stamp");
+  late_seq = links[low_session].next_seq;
+  submit_at(low_session, limit(3, SideSell, 30, 5), stamp);
+  drain();
+  held  = journaled_gseq(held_session, held_seq);
+  lower = journaled_gseq(low_session, late_seq);
+  if (!(lower >= 0 && held > lower))
+    tb_error($sformatf("watermark equal: lower rank gseq %0d, held head gseq %0d", lower, held));
+endtask
+
+// ----------------------------------------------------------------------------
+// Reset with accesses in the first cycle after it
+// ----------------------------------------------------------------------------
+
+task test_reset_port_kinds();
+  longint unsigned        ticket;
+  logic            [31:0] data;
+  configure();
+  backpressure(70, 20, 30, 80);
+  start_traffic(600, 8, 2, 1);
+  wait_cycles(4000);
+
+  traffic_stop  = 1'b1;
+  reset_request = 1'b1;
+  @(tick);
+  flush_ports();
+  scoreboard.reset();
+  for (int s = 0; s <= int'(cfg.NumSessions); s++) links[s].next_seq = 1;
+
+  // Every bus partner is ready from the first cycle after reset
+  backpressure(100, 0, 100, 2);
+  repeat (12) @(tick);
+
+  // Gateway frames and an APB read are offered across the release
+  early_access = 1'b1;
+  for (int port = 0; port < int'(cfg.NumPorts); port++)
+    port_queue[port].push_back(make_item(make_header(MsgHeartbeat, 0, 0), ExpSilent, RsnNone, 0, 0
+                               ));
+  ticket = apb_issued;
+  apb_issued++;
+  apb_requests.push_back('{write: 1'b0, address: reg_address["ID"], data: '0, expect_error: 1'b0
+                         });
+  repeat (3) @(tick);
+  reset_request = 1'b0;
+  @(tick);
+  traffic_stop = 1'b0;
+  @(tick);
+  early_access = 1'b0;
+  while (apb_served <= ticket) @(tick);
+  if (apb_responses[ticket] != DeviceId)
+    tb_error($sformatf("ID reads %08h across the reset release", apb_responses[ticket]));
+  apb_responses.delete(ticket);
+  write_reg("MAILBOX_CTRL", 32'h1, 1);
+  wait_traffic();
+
+  configure();
+  backpressure(70, 20, 60, 30);
+  random_traffic(300, 8);
+endtask
