@@ -35,5 +35,6 @@ set_output_delay -clock clk_i -min $output_min_delay [all_outputs]
 
 # rst_ni is released by the chip reset synchronizer, whose distribution tree
 # is timed at chip level. Inside the block the net is unbuffered before
-# placement, so its recovery paths would only report the missing tree.
+# placement, so its recovery paths would only report the missing tree. Setup
+# slack read before placement therefore covers data pins only.
 set_false_path -from [get_ports rst_ni]

@@ -11,3 +11,4 @@ export DESIGN_NAME       = crl_default
 export DESIGN_NICKNAME   = crl_default
 export CORE_UTILIZATION  = 30
 export PLACE_DENSITY     = 0.55
+export NUM_CORES         ?= 4

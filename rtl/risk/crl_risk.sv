@@ -374,7 +374,7 @@ module crl_risk #(
     result.order_session = SessionW'(header.session);
     result.state         = StateClosed;
     result.pool_op       = PoolNone;
-    if (msg_type != MsgSessionDefine && msg_type != MsgGlobal) begin
+    if (msg_type != MsgSessionDefine && msg_type != MsgGlobal && msg_type != MsgSessionDown) begin
       result.instrument = InstW'(mass_body.instrument);
     end
     if (msg_type == MsgCancel || msg_type == MsgModify) begin

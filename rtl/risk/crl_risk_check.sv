@@ -156,7 +156,7 @@ module crl_risk_check #(
         decoded.needs_price   = 1'b1;
         decoded.price         = ref_body.price;
       end
-      MsgSessionDefine, MsgGlobal: begin
+      MsgSessionDefine, MsgGlobal, MsgSessionDown: begin
       end
       default: begin
         decoded.unknown = 1'b1;

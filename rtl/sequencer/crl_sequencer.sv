@@ -66,6 +66,7 @@ module crl_sequencer #(
 
   // time_i - skew, clamped at zero and kept monotonic so that a larger skew
   // written at run time cannot pull a watermark back below a passed bound.
+  logic [63:0] time_q;
   logic [32:0] idle_low_q;
   logic [31:0] idle_time_high_q;
   logic [63:0] idle_candidate_q;
@@ -77,9 +78,11 @@ module crl_sequencer #(
   logic [63:0] idle_bound_q;
 
   // The compare halves are taken on one cycle and used on the next, and the
-  // bound is not written in between.
+  // bound is not written in between. time_i is registered before the
+  // subtract because the port arrives late in the cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      time_q           <= '0;
       idle_low_q       <= '0;
       idle_time_high_q <= '0;
       idle_candidate_q <= '0;
@@ -90,8 +93,9 @@ module crl_sequencer #(
       idle_lo_gt_q     <= 1'b0;
       idle_bound_q     <= '0;
     end else begin
-      idle_low_q       <= {1'b0, time_i[31:0]} - {19'd0, settings_i.skew_ns};
-      idle_time_high_q <= time_i[63:32];
+      time_q           <= time_i;
+      idle_low_q       <= {1'b0, time_q[31:0]} - {19'd0, settings_i.skew_ns};
+      idle_time_high_q <= time_q[63:32];
       idle_phase_q     <= ~idle_phase_q;
 
       if (idle_low_q[32] && idle_time_high_q == '0) begin

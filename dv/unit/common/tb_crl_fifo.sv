@@ -3,15 +3,26 @@
 // Random traffic test of crl_fifo at several depths
 // ============================================================================
 
-module tb_crl_fifo;
+module tb_crl_fifo #(
+    parameter int unsigned NumDuts           = 4,
+    parameter int unsigned Depths  [NumDuts] = '{1, 2, 3, 8},
+    parameter int unsigned DataBits          = 24
+);
 
-  localparam int unsigned NumDuts = 4;
-  localparam int unsigned Depths[NumDuts] = '{1, 2, 3, 8};
-  localparam int unsigned DataBits = 24;
   localparam int unsigned WatchdogCycles = 400_000;
   localparam int unsigned BurstCycles = 200;
 
+  localparam int unsigned RandomWords = (DataBits + 31) / 32;
+
   typedef logic [DataBits-1:0] data_t;
+
+  function automatic data_t random_data();
+    logic [RandomWords*32-1:0] bits;
+    for (int unsigned word = 0; word < RandomWords; word++) begin
+      bits[word*32+:32] = $urandom;
+    end
+    return data_t'(bits);
+  endfunction
 
   logic                      clk = 1'b0;
   logic                      rst_n = 1'b0;
@@ -79,7 +90,7 @@ module tb_crl_fifo;
       end else begin
         if (!in_valid || in_taken) begin
           in_valid <= burst_mode || ($urandom_range(3) != 0);
-          in_data  <= data_t'($urandom);
+          in_data  <= random_data();
         end
         out_ready <= burst_mode || ($urandom_range(2) != 0);
         flush     <= flush_enable && ($urandom_range(199) == 0);

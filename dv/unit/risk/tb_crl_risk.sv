@@ -175,6 +175,7 @@ module tb_crl_risk #(
   int       book_delay_min = 0;
   int       book_delay_max = 20;
   int       pool_empty_seen = 0;
+  int       session_down_seen = 0;
   int       reasons_seen            [int];
 
   function automatic bit feature(string name);
@@ -383,6 +384,9 @@ module tb_crl_risk #(
         admin = 1'b1;
         accept_orders = global_body.accept_orders;
       end
+      MsgSessionDown: begin
+        admin = 1'b1;
+      end
       default: begin
         reason = RsnMalformed;
       end
@@ -402,7 +406,8 @@ module tb_crl_risk #(
       entry.rob.result.reason = reason;
       entry.rob.result.flags.last = 1'b1;
       entry.rob.result.order_session = SessionW'(session);
-      if (frame.header.msg_type != MsgSessionDefine && frame.header.msg_type != MsgGlobal) begin
+      if (frame.header.msg_type != MsgSessionDefine && frame.header.msg_type != MsgGlobal &&
+          frame.header.msg_type != MsgSessionDown) begin
         entry.rob.result.instrument = InstW'(instrument);
       end
       if (frame.header.msg_type == MsgCancel || frame.header.msg_type == MsgModify) begin
@@ -649,6 +654,10 @@ module tb_crl_risk #(
             if (retired != index)
               fail($sformatf("gseq %0d rejected for the pool away from the head", index + 1));
           end
+          if (rob_entry.frame.header.msg_type == MsgSessionDown && rob_entry.complete &&
+              rob_entry.result.kind == ResAdminAck) begin
+            session_down_seen++;
+          end
           if (events.front_reject !== (rob_entry.complete && rob_entry.result.kind == ResReject)) begin
             fail($sformatf("gseq %0d reject event wrong", index + 1));
           end
@@ -814,6 +823,7 @@ module tb_crl_risk #(
         drain();
       end
       "dyn_reset": test_dyn_reset();
+      "session_down": test_session_down();
       default: begin
         for (int index = 0; index < 3000; index++) begin
           random_message();
@@ -955,6 +965,56 @@ module tb_crl_risk #(
            ));
     end
     expect_row(2, trading_row(2, 2));
+  endtask
+
+  // A session-down without cancel-on-disconnect is acknowledged in the front
+  // and never reaches the book
+  task automatic test_session_down();
+    int sent_downs = 0;
+    feed_all();
+    drain();
+
+    // Alone, then between orders of its own session
+    send_simple(MsgSessionDown, 1, 0);
+    send_order(1, 0, SideBuy, OrdLimit, TifDay, 30, 5);
+    send_simple(MsgSessionDown, 1, 0);
+    send_order(1, 0, SideSell, OrdLimit, TifDay, 31, 5);
+    send_simple(MsgSessionDown, 2, 0);
+    sent_downs += 3;
+    feed_all();
+    drain();
+
+    // Back to back, while the book is slow
+    book_delay_min = 30;
+    book_delay_max = 50;
+    for (int index = 0; index < 8; index++) begin
+      send_order(index % 4, 0, SideBuy, OrdLimit, TifDay, 40 + index, 5);
+      send_simple(MsgSessionDown, index % 4, 0);
+      send_simple(MsgSessionDown, 5, 0);
+      sent_downs += 2;
+    end
+    feed_all();
+    drain();
+
+    // Mixed into random traffic
+    book_delay_min = 0;
+    book_delay_max = 20;
+    for (int index = 0; index < 600; index++) begin
+      if ($urandom_range(0, 9) == 0) begin
+        send_simple(MsgSessionDown, $urandom_range(0, 5), 0);
+        sent_downs++;
+      end else begin
+        random_message();
+      end
+      if (index % 40 == 0) feed_all();
+    end
+    feed_all();
+    drain();
+
+    if (session_down_seen != sent_downs) begin
+      fail($sformatf(
+           "%0d session-down acknowledgements, expected %0d", session_down_seen, sent_downs));
+    end
   endtask
 
   // One directed case per front reason
