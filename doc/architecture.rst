@@ -268,100 +268,221 @@ has nowhere to put its third result (section 11.3).
 4.5 Book Pipeline
 -----------------
 
-The matching core (``crl_match``) runs one message at a time. A state
-machine steps through the message's ops and takes the next message from the
-dispatcher only when the current one has finished or parked. An op is one
-step of a message. It reads the instrument's trading state and reference
-price, touches at most one resting order and one level entry, and emits
-exactly one result. The op kinds are place, fill, cancel, unlink, reduce,
-pre-scan step and reject. ``crl_match`` drives ``crl_order_pool`` and
-``crl_ladder``, which have no other client during an op.
-
-A message starts with a prologue of about 5 cycles. Each fill of a sweep
-then takes 4 cycles, and every other op takes 4 to 6 cycles. Because the ops
-of different instruments never overlap, interleaving does not raise the
-rate. The single-instrument target is met, but the eight-instrument target
-of one message per 4 cycles is missed (section 6). The slotted pipeline of
-the plan, which overlaps the ops of different instruments in 4-cycle slots,
-is not built.
+The matching core (``crl_match``) is a pipeline of ops. An op is one step
+of a message: it reads the instrument's rows, touches at most one resting
+order and one level entry, and emits at most one result record. A new op
+may enter every 4 cycles, in a slot cycle counted by a free-running phase
+counter, and an op's last access is at c9. Up to three ops of different
+messages are therefore in flight, and eight interleaved instruments reach
+one single-op message per 4 cycles. ``crl_match`` drives ``crl_order_pool``,
+``crl_ladder`` and the instrument's dynamic table, which have no other
+client while the pipeline runs.
 
 Four rules hold for every op:
 
-1. Every large RAM is single-ported with one cycle of read latency and sees
-   at most four accesses per op.
-2. Ops on one instrument see the previous op's writes, by closing the loop
-   within the slot or by forwarding.
+1. Every single-ported RAM access sits at a fixed cycle offset from the
+   op's issue cycle c0, whatever the op kind, and the offsets of one port
+   differ modulo 4. Two ops issued a multiple of 4 cycles apart never meet
+   on a port, so the normal path has no arbitration and no stall. An
+   assertion in ``crl_match`` checks one request per port and cycle.
+2. Ops on one instrument see the previous op's writes, through the
+   schedule below or through the bypasses of section 4.5.3.
 3. Ops never write structures shared across instruments. Slot return and
    session-list updates are made by the order pool from the retire stream.
-   A session mass cancel reads the session list only as a barrier.
-4. From an op's first read of instrument state to its last write takes at
-   most 12 cycles, so one instrument takes a single-op message every 16
-   cycles. The built core stays at or under 9 cycles.
+4. From an op's first read of instrument state (c0) to its last write (c8)
+   takes 8 cycles, inside the limit of 12.
 
-The order data holds the order's instrument. A cancel or modify checks the
-named order before any write, in the order below:
+4.5.1 Reservation Table
+~~~~~~~~~~~~~~~~~~~~~~~
 
-1. The slot is below NumOrders, and the row is in use on the message's own
-   instrument. Otherwise the result is ``RsnUnknownOrder``.
-2. The generation matches. Otherwise the result is ``RsnStaleOrder``.
-3. The session matches. Otherwise the result is ``RsnForeignOrder``.
+The offsets below are cycles after issue. A read requested in cycle cN
+returns its data in cN+1. Op kinds that do not need an access leave its
+cycle unused.
 
-A row on another instrument can change under ops that run unordered with the
-message, so its contents are never compared. A row in use on the message's
-own instrument is changed only by that instrument's ops, which run in
-sequence order, so the outcome depends on the sequenced stream alone.
-``RsnWrongInstrument`` is not produced and stays reserved in the reason code
-table.
+=====================================  =========================  ==========  ==========
+Array (owner)                          Reads                      Writes      Residues
+=====================================  =========================  ==========  ==========
+Book top row (``crl_match_top``)       c0, c2 for a walked order  c8          0, 2 / 0
+Instrument dynamic row                 c0, c2 for a walked order  c8          0, 2 / 0
+Order data                             c1 named, c4 level head    c6          1, 0, 2
+Level next links                       c2 named, c5 order of c4   c7          2, 1, 3
+Level prev links                       c2 named                   c7          2, 3
+Level entries                          c3                         c6          3, 2
+Occupancy bitmap row                   c3                         c6          3, 2
+Find-first-set (two units)             bits in c4, result c6      --          --
+=====================================  =========================  ==========  ==========
 
-A modify that keeps the price and does not increase the quantity is one
-reduce op and keeps priority. A modify that changes the price or increases
-the quantity runs every check that can reject it (trading state, price band,
-post-only against the current book, order state) in its first op, before any
-write. Only when all pass is the order unlinked, keeping its slot and ID, and
-the ordinary new-order sequence runs at the new price. A modify that crosses
-the book therefore trades. A modify that fails leaves the original order
-resting with its priority and is answered with a reject.
+The book top row holds the best bid and best ask tick of each instrument.
+It is a ``crl_ram_1r1w`` of NumInstruments rows inside the matching core,
+cleared by its own reset walk, and every op that changes a bitmap row
+writes it at c8. A first op reads the best opposite tick from it at c0 and
+reads the level at c3. The find-first-set result is usable at c6 with up to
+512 ticks and at c7 above. The ladder's lowest-bit and highest-bit units
+take separate vectors in one cycle, so an op can ask for the next tick of
+its walk and the new best of its side together. Both link arrays are
+written once per op, at c7, because no op writes two entries of one link
+array.
 
-A sweep keeps the current level entry and both bitmap rows of the instrument
-in registers and prefetches the next level entry and its head order, so a
-level change costs no more than a fill. A resting iceberg whose visible part
-is used up refills from its hidden quantity and moves to the tail of its
-level within the same fill op. A mass cancel removes one order per op,
-walking the session list (session scope) or the bitmaps and level queues
-(instrument scope).
+4.5.2 Scheduler, Continuation and Credits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The core keeps three message contexts (``crl_match_sched``). A context
+holds the book message, the aggressor's attributes and the progress fields
+of ``crl_ctx_t``, and the youngest op of the message updates it at c7 with
+the kind of the next op. Each slot goes to the first ready candidate with
+credit in this order:
+
+1. A continuation whose predecessor's outcome is known, which is 8 or more
+   cycles after the predecessor's issue. The reorder buffer head comes
+   first, then another running message that has issued fewer than two ops.
+2. The dispatcher's offer: a resumed parked message that has become the
+   head, or a new message when a context is free.
+3. A speculative continuation, 4 cycles after a fill, sweep or scan step,
+   when nothing above is ready.
+
+A speculative op takes its tick at c3 through one 2:1 mux, from the
+predecessor's c7 outcome or from the context. It is dropped at c3, before
+any write, when the predecessor ended the message or chose another kind of
+next op (rest, cancel the remainder, end the walk). A message that fills
+exactly one resting order is therefore one slot, and a sweep or walk alone
+takes every slot.
+
+An op issues only with credit for its record. A message that is not the
+reorder buffer head may have at most two records since issue or resume,
+which its own entry holds. The head issues only while ``result_stall`` is
+low, which the reorder buffer raises when its pass-through FIFO of 8 has
+fewer than 4 free places. Three ops at most are in flight, so every record
+has a place, and ops in flight never stall. A message that is not the head
+parks when its second op reaches c9 without ending the message. The core
+raises finish (or park) in that op's c9, one cycle after its last write, so
+the dispatcher frees an instrument only after its message's last write and
+the next message on it issues at c12 or later.
+
+4.5.3 Bypasses
+~~~~~~~~~~~~~~
+
+Every op keeps a copy of its instrument's dynamic row and top row from its
+read to its write at c8. While in flight it snoops the write port, and a
+write to its instrument replaces the copy. Writes land in age order, so the
+copy ends as the youngest value. This covers a session mass cancel that
+comes back to an instrument and every continuation. A named op reads next
+and prev of its slot at c2, and the op issued 4 cycles earlier writes its
+links at c7, which is the reader's c3. The reader compares its slot with
+those pending write addresses at c3 and takes the pending data on a match
+(two cancels of neighbours in one queue). Order rows, level entries and
+bitmap rows need no bypass, because the c6 writes of the op 4 cycles
+earlier land before the next op's c3 and c4 reads.
+
+A stale or mistaken ID can point into a row that another instrument's op
+is writing. The named-order check fails before and after that write,
+because the row is of another instrument or not in use, and the reject
+record takes no field from the row. Every op that ends an order's life
+clears its in-use flag, so a modified order that fills completely leaves a
+dead row. A simulation-only shadow of the in-use flags in the order pool
+backs an assertion that no slot is returned to the free FIFO while its row
+is in use.
+
+4.5.4 Orders, Cancels and Modifies
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The first op of a new order reads the trading state, the reference tick
+and the best opposite tick at c0 and decides at c2 whether it is a reject
+(trading state, price band, post-only), a pre-scan step, a fill at the
+best opposite tick, a place at its limit, or the cancel of its remainder.
+A fill that empties its level takes the next occupied tick from the
+find-first-set result, so a level change costs no slot. Price bands are
+checked at the first op, and a market order stops at the band edge. Fills
+are at the resting order's price, except in an uncross.
+
+A cancel or modify checks the named order before any write: the slot is
+below NumOrders, the row is in use, and its instrument, generation and
+session equal the message's. Every failed check reports ``RsnUnknownOrder``,
+and the reject record carries the ID named in the request and no field of
+the row. A modify that keeps the price and does not increase the quantity
+is one reduce op and keeps priority. A modify that changes the price or
+increases the quantity makes every check (trading state, band, post-only
+against the current best) in its first op, then unlinks the order, keeping
+its slot and ID, and runs the ordinary new-order sequence at the new price
+with the order's own self-trade mode and group. Every op of that sequence
+rereads the order's row at c1 for the attributes it keeps (side, post-only,
+time in force, self-trade mode and group, iceberg peak), so a parked modify
+needs no extra context.
+
+A resting iceberg whose visible part is used up refills from its hidden
+quantity and moves to the tail of its level in the same fill op, and the
+fill reports one execute-and-replenish record. When it is alone at its
+level, the refill writes no link, because the ends of a queue come only
+from the level entry (head, tail and count).
+
+Self-trade prevention acts on the head order at c5. Cancel-resting removes
+the resting order, and cancel-both then cancels the aggressor's remainder
+in the next op. Cancel-aggressor cancels the aggressor in the op itself and
+writes nothing. In decrement mode the reduction is the smaller of the
+aggressor's leaves and the resting order's total leaves. It is taken from
+the resting order's hidden quantity first, so its visible quantity and
+queue position stay until the hidden part is gone, and a decrement never
+refills. The one record (``ResReduce``, or ``ResCancel`` when the resting
+order is used up) reports the reduction to both sessions with
+``stp_contra`` set, and no closing cancel follows when the aggressor is
+used up. An op that only cancels or reduces for self-trade prevention does
+not set the last trade price.
+
+4.5.5 Mass Cancels
+~~~~~~~~~~~~~~~~~~
+
+A session's mass cancel, for all its instruments or for one, walks the
+session list. A walker (``crl_match_walk``) starts 8 cycles after issue,
+reads the list head and then one next link per cycle into a 4-entry slot
+FIFO, and passes over orders of other instruments without an op, because
+each next link carries the instrument of the order it names. Every slot
+becomes one cancel op, 4 cycles per order, and the walker's reads hold the
+order pool's retire steps that use the same RAMs. The message ends with
+``ResMassDone`` and the count. Orders are cancelled in session-list order.
+
+The admin mass cancel of an instrument sweeps its book: buys then sells,
+ticks upward, each level in queue order. A first op finds the lowest bid
+tick, and every further op cancels the next order at its cursor, with the
+next tick from the lowest-bit unit and the new best bid from the
+highest-bit unit. The sells start at the best ask of the top row. Sweep
+ops issue speculatively when the sweep runs alone, 4 cycles per order.
+
+4.5.6 Pre-Scan
+~~~~~~~~~~~~~~
 
 FOK and minimum-quantity orders first run a pre-scan of available quantity
-from the best level to the limit, order by order in priority order. With
-self-trade prevention in cancel-resting mode, own-group orders are skipped
-and all other visible and hidden quantity is counted. In cancel-aggressor,
-cancel-both and decrement modes, counting stops at the first own-group order.
-Ahead of that order in its level only visible quantity is counted, and a
-level's hidden quantity is added only after the whole level has been scanned
-without finding an own-group order. An iceberg that refills moves behind the
-own-group order, so its hidden quantity cannot be reached. A fill-or-kill
-order thus never executes in part.
+from the best level to the limit, as scan ops that write nothing and emit
+``ResStep``. Without self-trade prevention a scan op adds one level's
+visible and hidden quantity. With it, a scan op reads one order in priority
+order. In cancel-resting mode own-group orders are skipped and every other
+order's visible and hidden quantity is counted. In cancel-aggressor,
+cancel-both and decrement modes counting stops at the first own-group
+order, ahead of it only visible quantity counts, and a level's hidden
+quantity is added only after the whole level has shown no own-group order.
+Sums saturate at the needed quantity. When the sum is reached the fill
+sequence starts from the best tick, and when the scan runs out a last op
+rejects the order, so a fill-or-kill order never executes in part.
 
-Price bands are checked at the first op against the reference price
-captured then. A market order stops at the band edge and its remainder is
-cancelled. Fills are at the resting order's price, except in an uncross.
+4.5.7 Auction
+~~~~~~~~~~~~~
 
-The auction unit (``crl_auction``) finds the uncross price. The
-candidates are every occupied level in the crossed range and every gap
-between two adjacent occupied levels, because volume and imbalance are
-constant across a gap and a gap is one candidate range. The winner has the
-greatest executed volume, then the least imbalance, then the tick nearest
-the reference price among all winning ranges. On equal distance the lower
-tick wins. The evaluator has three stages and takes one step per cycle. In
-the plan, the scan is made of auction-step ops that each read at most four
-level entries, indicative values come from a sequenced indicative message
-that control issues for each changed instrument in call, and the uncross
-runs in the message that takes the instrument out of call.
+The auction unit (``crl_auction``) finds the uncross price. The candidates
+are every occupied level in the crossed range and every gap between two
+adjacent occupied levels. The winner has the greatest executed volume,
+then the least imbalance, then the tick nearest the reference price, and
+the lower tick on equal distance.
 
-The matching core drives the evaluator with two ticks per auction-step op.
-Every auction op rereads both bitmap rows, so a scan op takes about 19
-cycles and a fill op about 14. A chosen tick in a gap gets its price from a
-16-step serial divider that recovers the tick size from the two neighbouring
-levels, so that op takes about 32 cycles. Both exceed the 12-cycle op rule.
+An auction message (the uncross that takes an instrument out of call, or
+an indicative request in call) runs in ``crl_match_auction``. Its first op
+finds the instrument in call at c2 and hands the message over. The engine
+starts when the pipeline has drained and holds every slot until the
+message finishes or parks, so auction ops do not follow the op rules. A
+scan op drives the evaluator with two ticks and takes about 19 cycles, an
+uncross fill about 14, and a price in a gap about 32, through a 16-step
+serial divider. Auction fills pair the head of the best bid with the head
+of the best ask at the uncross price. An iceberg takes part with its
+visible quantity first and then its hidden quantity, it is not refilled,
+and its queue position does not change during the uncross. The engine
+writes the book top row at every op start from the best ticks it has read.
 
 4.6 Reorder Buffer and Outputs
 ------------------------------
@@ -456,9 +577,11 @@ Array                                  Owner        Rows x bits          Accesse
 Order data                             order pool   65,536 x about 230   read, write per op
 Level next links                       order pool   65,536 x 17          up to 4 per op
 Level prev links                       order pool   65,536 x 17          up to 3 per op
-Session links, updated at retire       order pool   65,536 x 34          up to 3 per retired op
+Session links, updated at retire       order pool   65,536 x 43          up to 3 per retired op
+Linked flag of each slot               order pool   65,536 x 1           read, write per retired op
 Free FIFO of returned slots            order pool   65,536 x 17          pop in front, push at retire
-Session list heads, updated at retire  order pool   1,024 x about 50     read, write per retired op
+Session list heads, updated at retire  order pool   1,024 x about 58     read, write per retired op
+Book top rows (best bid, best ask)     match        256 x 24             read, write per op
 Level entries                          ladder       262,144 x about 150  read, write per op
 Occupancy bitmap, one row per side     ladder       512 x 512            read, write per op
 Instrument static and dynamic tables   instrument   256 x about 250      front read, book read, write
@@ -469,11 +592,14 @@ output queues                          journal,
                                        report
 =====================================  ===========  ===================  ============================
 
-The order data row holds in-use flag, generation, instrument, side, tick,
-price, visible, hidden and peak quantity, session, self-trade group and the
-session sequence number of the order. The post-only flag is kept in bit 31
-of the session sequence number field. The row does not hold the self-trade
-mode.
+The order data row holds the in-use flag, generation, instrument, side,
+tick, price, visible, hidden and peak quantity, session, self-trade group
+and mode, post-only flag and time in force, each as its own field. A next
+session link and a session list head also carry the instrument of the order
+they name, so the walk of a mass cancel can pass over other instruments. The
+linked flag tells the retire steps whether an aggressor that left the book
+in one fill was ever on its session list, so its slot goes back without a
+list pass.
 
 6 Budgets
 =========
@@ -518,20 +644,31 @@ the unit test named.
 =================================  ==================  ======================  ====================================
 Figure                             Target              Measured                Test
 =================================  ==================  ======================  ====================================
-Single-op messages, 8 instruments  4 cycles            10.00 cycles, missed    top_throughput_8inst, also default
-Single-op messages, 1 instrument   16 cycles           13.00 cycles            top_throughput_1inst, also default
+Single-op messages, 8 instruments  4 cycles            4.03, 4.05 (default),   top_throughput_8inst, also default
+                                                       missed
+Single-op messages, 1 instrument   16 cycles           12.00 cycles            top_throughput_1inst, also default
+Aggressor filling one order, 8     4 cycles            4.00                    top_review_p1, also default
+instruments
 Sweep                              4 cycles per fill   4.00                    top_sweep_rate, also default
 Iceberg sweep                      4 cycles per fill   4.00                    top_iceberg_sweep_rate
 Sweep of 101 fills (default)       4 cycles per fill   4.00                    book_sweep_window_edge
 Release to first report beat       48 cycles           31 cycles               top_latency, also default
-Accept to first report beat        none                47, 54 (default)        top_latency, top_latency_default
-Mass cancel                        4 cycles per order  not measured
+Accept to first report beat        none                48, 55 (default)        top_latency, top_latency_default
+Session mass cancel                4 cycles per order  4.00                    top_mass_cancel_session_rate, also
+                                                                               default
+Admin instrument mass cancel       4 cycles per order  4.00                    top_mass_cancel_inst_rate, also
+                                                                               default
+Session mass cancel, one           4 cycles per order  4.00                    book_mass_session_one_inst
+instrument
+Auction scan step                  12 cycles per op    19.80, missed           top_auction_rate
+Uncross fill                       4 cycles per fill   14.00, missed           top_auction_rate
 Sequencer release, 17 inputs       4 cycles            2.83                    seq_release_rate_17
 Sequencer release, 33 inputs       4 cycles            2.93                    seq_release_rate_33
 Ingress session stage              2 cycles            2.00                    ingress_rate, top_ingress_rate
 Dispatcher issue, 8 instruments    4 cycles            4.00                    dispatch_issue_rate_8
 Dispatcher issue, 1 instrument     16 cycles           16.00                   dispatch_issue_rate_1
-Book core, 1 instrument            none                10.91 cycles            book_interval_1inst
+Book core, 1 instrument            none                11.90 cycles            book_interval_1inst
+Book core, 8 instruments           4 cycles            4.00                    book_rate_8inst, also default
 Journal beats per message          3 beats             3.03                    journal_measure
 Formatter, fill reports            4 cycles per fill   4.00                    report_latency
 =================================  ==================  ======================  ====================================

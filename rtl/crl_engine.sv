@@ -44,6 +44,8 @@ module crl_engine #(
   // Initialization walk
   // --------------------------------------------------------------------------
 
+  logic        replay_active;
+  logic [63:0] replay_seq;
   logic ingress_init_done;
   logic risk_init_done;
   logic instrument_init_done;
@@ -191,10 +193,12 @@ module crl_engine #(
   logic [SessionW-1:0] session_head_index;
   logic                session_head_valid;
   logic [SlotW-1:0]    session_head;
+  logic [InstW-1:0]    session_head_instrument;
   logic                session_next_read;
   logic [SlotW-1:0]    session_next_index;
   logic                session_next_valid;
   logic [SlotW-1:0]    session_next;
+  logic [InstW-1:0]    session_next_instrument;
 
   // Ladder
   logic                    level_req;
@@ -209,12 +213,16 @@ module crl_engine #(
   logic                    bitmap_write;
   logic [InstW:0]          bitmap_write_row;
   logic [Cfg.NumTicks-1:0] bitmap_write_data;
-  logic                    ffs_request;
-  logic                    ffs_highest;
-  logic [Cfg.NumTicks-1:0] ffs_bits;
-  logic                    ffs_valid;
-  logic                    ffs_found;
-  logic [TickW-1:0]        ffs_index;
+  logic                    ffs_low_request;
+  logic [Cfg.NumTicks-1:0] ffs_low_bits;
+  logic                    ffs_low_valid;
+  logic                    ffs_low_found;
+  logic [TickW-1:0]        ffs_low_index;
+  logic                    ffs_high_request;
+  logic [Cfg.NumTicks-1:0] ffs_high_bits;
+  logic                    ffs_high_valid;
+  logic                    ffs_high_found;
+  logic [TickW-1:0]        ffs_high_index;
 
   // Auction evaluator
   logic                       auction_request;
@@ -422,10 +430,12 @@ module crl_engine #(
     .session_head_index_o(session_head_index),
     .session_head_valid_i(session_head_valid),
     .session_head_i      (session_head),
+    .session_head_instrument_i(session_head_instrument),
     .session_next_read_o (session_next_read),
     .session_next_index_o(session_next_index),
     .session_next_valid_i(session_next_valid),
     .session_next_i      (session_next),
+    .session_next_instrument_i(session_next_instrument),
     .level_req_o         (level_req),
     .level_we_o          (level_we),
     .level_row_o         (level_row),
@@ -438,12 +448,16 @@ module crl_engine #(
     .bitmap_write_o      (bitmap_write),
     .bitmap_write_row_o  (bitmap_write_row),
     .bitmap_write_data_o (bitmap_write_data),
-    .ffs_valid_o         (ffs_request),
-    .ffs_highest_o       (ffs_highest),
-    .ffs_bits_o          (ffs_bits),
-    .ffs_valid_i         (ffs_valid),
-    .ffs_found_i         (ffs_found),
-    .ffs_index_i         (ffs_index),
+    .ffs_low_valid_o     (ffs_low_request),
+    .ffs_low_bits_o      (ffs_low_bits),
+    .ffs_low_valid_i     (ffs_low_valid),
+    .ffs_low_found_i     (ffs_low_found),
+    .ffs_low_index_i     (ffs_low_index),
+    .ffs_high_valid_o    (ffs_high_request),
+    .ffs_high_bits_o     (ffs_high_bits),
+    .ffs_high_valid_i    (ffs_high_valid),
+    .ffs_high_found_i    (ffs_high_found),
+    .ffs_high_index_i    (ffs_high_index),
     .auction_valid_o     (auction_request),
     .auction_totals_o    (auction_totals),
     .auction_ctx_o       (auction_ctx_out),
@@ -485,10 +499,12 @@ module crl_engine #(
     .session_head_index_i(session_head_index),
     .session_head_valid_o(session_head_valid),
     .session_head_o      (session_head),
+    .session_head_instrument_o(session_head_instrument),
     .session_next_read_i (session_next_read),
     .session_next_index_i(session_next_index),
     .session_next_valid_o(session_next_valid),
     .session_next_o      (session_next),
+    .session_next_instrument_o(session_next_instrument),
     .retire_valid_i      (pool_retire_valid),
     .retire_ready_o      (pool_retire_ready),
     .retire_i            (retire)
@@ -512,12 +528,16 @@ module crl_engine #(
     .bitmap_write_i     (bitmap_write),
     .bitmap_write_row_i (bitmap_write_row),
     .bitmap_write_data_i(bitmap_write_data),
-    .ffs_valid_i        (ffs_request),
-    .ffs_highest_i      (ffs_highest),
-    .ffs_bits_i         (ffs_bits),
-    .ffs_valid_o        (ffs_valid),
-    .ffs_found_o        (ffs_found),
-    .ffs_index_o        (ffs_index)
+    .ffs_low_valid_i    (ffs_low_request),
+    .ffs_low_bits_i     (ffs_low_bits),
+    .ffs_low_valid_o    (ffs_low_valid),
+    .ffs_low_found_o    (ffs_low_found),
+    .ffs_low_index_o    (ffs_low_index),
+    .ffs_high_valid_i   (ffs_high_request),
+    .ffs_high_bits_i    (ffs_high_bits),
+    .ffs_high_valid_o   (ffs_high_valid),
+    .ffs_high_found_o   (ffs_high_found),
+    .ffs_high_index_o   (ffs_high_index)
   );
 
   crl_auction #(
@@ -551,6 +571,8 @@ module crl_engine #(
     .time_i             (time_i),
     .ready_i            (ready_q),
     .settings_i         (settings),
+    .replay_active_o    (replay_active),
+    .replay_seq_o       (replay_seq),
     .rob_valid_i        (rob_valid),
     .rob_entry_i        (rob_entry),
     .result_valid_i     (result_valid),
@@ -638,6 +660,8 @@ module crl_engine #(
     .commit_ptr_i       (commit_ptr),
     .journal_stopped_i  (journal_stopped),
     .replay_divergence_i(replay_divergence),
+    .replay_active_i    (replay_active),
+    .replay_seq_i       (replay_seq),
     .events_i           (events),
     .irq_o              (irq_o)
   );

@@ -26,13 +26,17 @@ module crl_ladder #(
     input  logic [crl_pkg::InstW:0] bitmap_write_row_i,
     input  logic [Cfg.NumTicks-1:0] bitmap_write_data_i,
 
-    // Find-first-set
-    input  logic                      ffs_valid_i,
-    input  logic                      ffs_highest_i,
-    input  logic [  Cfg.NumTicks-1:0] ffs_bits_i,
-    output logic                      ffs_valid_o,
-    output logic                      ffs_found_o,
-    output logic [crl_pkg::TickW-1:0] ffs_index_o
+    // Find-first-set, one unit per direction
+    input  logic                      ffs_low_valid_i,
+    input  logic [  Cfg.NumTicks-1:0] ffs_low_bits_i,
+    output logic                      ffs_low_valid_o,
+    output logic                      ffs_low_found_o,
+    output logic [crl_pkg::TickW-1:0] ffs_low_index_o,
+    input  logic                      ffs_high_valid_i,
+    input  logic [  Cfg.NumTicks-1:0] ffs_high_bits_i,
+    output logic                      ffs_high_valid_o,
+    output logic                      ffs_high_found_o,
+    output logic [crl_pkg::TickW-1:0] ffs_high_index_o
 );
 
   localparam int unsigned NumRows = 2 * Cfg.NumInstruments;
@@ -130,12 +134,8 @@ module crl_ladder #(
   // Find-first-set, one per direction
   // --------------------------------------------------------------------------
 
-  logic                lowest_valid;
-  logic                lowest_found;
-  logic [TickBits-1:0] lowest_index;
-  logic                highest_valid;
-  logic                highest_found;
-  logic [TickBits-1:0] highest_index;
+  logic [TickBits-1:0] low_index;
+  logic [TickBits-1:0] high_index;
 
   crl_ffs #(
       .Width  (Cfg.NumTicks),
@@ -143,11 +143,11 @@ module crl_ladder #(
   ) u_ffs_lowest (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (ffs_valid_i & ~ffs_highest_i),
-      .in_bits_i  (ffs_bits_i),
-      .out_valid_o(lowest_valid),
-      .out_found_o(lowest_found),
-      .out_index_o(lowest_index)
+      .in_valid_i (ffs_low_valid_i),
+      .in_bits_i  (ffs_low_bits_i),
+      .out_valid_o(ffs_low_valid_o),
+      .out_found_o(ffs_low_found_o),
+      .out_index_o(low_index)
   );
 
   crl_ffs #(
@@ -156,16 +156,15 @@ module crl_ladder #(
   ) u_ffs_highest (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (ffs_valid_i & ffs_highest_i),
-      .in_bits_i  (ffs_bits_i),
-      .out_valid_o(highest_valid),
-      .out_found_o(highest_found),
-      .out_index_o(highest_index)
+      .in_valid_i (ffs_high_valid_i),
+      .in_bits_i  (ffs_high_bits_i),
+      .out_valid_o(ffs_high_valid_o),
+      .out_found_o(ffs_high_found_o),
+      .out_index_o(high_index)
   );
 
-  assign ffs_valid_o = lowest_valid | highest_valid;
-  assign ffs_found_o = highest_valid ? highest_found : lowest_found;
-  assign ffs_index_o = crl_pkg::TickW'(highest_valid ? highest_index : lowest_index);
+  assign ffs_low_index_o  = crl_pkg::TickW'(low_index);
+  assign ffs_high_index_o = crl_pkg::TickW'(high_index);
 
   // --------------------------------------------------------------------------
   // Assertions

@@ -41,10 +41,12 @@ module crl_order_pool #(
     input  logic [crl_pkg::SessionW-1:0] session_head_index_i,
     output logic                         session_head_valid_o,
     output logic [   crl_pkg::SlotW-1:0] session_head_o,
+    output logic [   crl_pkg::InstW-1:0] session_head_instrument_o,
     input  logic                         session_next_read_i,
     input  logic [   crl_pkg::SlotW-1:0] session_next_index_i,
     output logic                         session_next_valid_o,
     output logic [   crl_pkg::SlotW-1:0] session_next_o,
+    output logic [   crl_pkg::InstW-1:0] session_next_instrument_o,
 
     // Retire stream: slot return and session lists
     input  logic                 retire_valid_i,
@@ -55,6 +57,7 @@ module crl_order_pool #(
   import crl_pkg::*;
 
   localparam int unsigned SlotBits = slot_w(Cfg);
+  localparam int unsigned IdSlotBits = id_slot_w(Cfg);
   localparam int unsigned WalkRows  = (Cfg.NumOrders > Cfg.NumSessions) ?
                                       Cfg.NumOrders : Cfg.NumSessions;
   localparam int unsigned WalkBits = SlotW + 1;
@@ -166,23 +169,25 @@ module crl_order_pool #(
   crl_order_pool_session #(
       .Cfg(Cfg)
   ) u_session (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .walk_i        (walking_q),
-      .walk_index_i  (walk_index_q),
-      .head_read_i   (session_head_read_i),
-      .head_index_i  (session_head_index_i),
-      .head_valid_o  (session_head_valid_o),
-      .head_o        (session_head_o),
-      .next_read_i   (session_next_read_i),
-      .next_index_i  (session_next_index_i),
-      .next_valid_o  (session_next_valid_o),
-      .next_o        (session_next_o),
-      .retire_valid_i(retire_valid_i),
-      .retire_ready_o(retire_ready_o),
-      .retire_i      (retire_i),
-      .return_valid_o(return_valid),
-      .return_id_o   (return_id)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .walk_i           (walking_q),
+      .walk_index_i     (walk_index_q),
+      .head_read_i      (session_head_read_i),
+      .head_index_i     (session_head_index_i),
+      .head_valid_o     (session_head_valid_o),
+      .head_o           (session_head_o),
+      .head_instrument_o(session_head_instrument_o),
+      .next_read_i      (session_next_read_i),
+      .next_index_i     (session_next_index_i),
+      .next_valid_o     (session_next_valid_o),
+      .next_o           (session_next_o),
+      .next_instrument_o(session_next_instrument_o),
+      .retire_valid_i   (retire_valid_i),
+      .retire_ready_o   (retire_ready_o),
+      .retire_i         (retire_i),
+      .return_valid_o   (return_valid),
+      .return_id_o      (return_id)
   );
 
   // --------------------------------------------------------------------------
@@ -214,6 +219,21 @@ module crl_order_pool #(
   a_order_slot_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       order_req_i |-> 32'(order_addr_i) < Cfg.NumOrders);
+
+  // Shadow of the in-use flags, kept from the order write port, so that no
+  // slot goes back to the free FIFO while its row is still in use
+  // The reset walk writes every row, so the shadow needs no reset of its own.
+  logic in_use_shadow[Cfg.NumOrders];
+
+  always_ff @(posedge clk_i) begin
+    if (order_req && order_we) begin
+      in_use_shadow[order_addr] <= order_wdata.in_use;
+    end
+  end
+
+  a_return_not_in_use :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      return_valid && !walking_q |-> !in_use_shadow[slot_t'(return_id[IdSlotBits-1:0])]);
 `endif
 
 endmodule

@@ -1,0 +1,176 @@
+// ============================================================================
+// crl_match_pkg.sv
+// Op kinds, op payload and message context
+// ============================================================================
+
+package crl_match_pkg;
+
+  import crl_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Pipeline geometry
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned NumContexts = 3;
+  localparam int unsigned CtxW = 2;
+  localparam int unsigned LastStage = 9;
+
+  // --------------------------------------------------------------------------
+  // Op kinds
+  // --------------------------------------------------------------------------
+
+  // OpHead resolves at c2 into one of fill, place, remainder, reject, scan or
+  // scan end, from the trading state and the best opposite tick.
+  typedef enum logic [3:0] {
+    OpNone,
+    OpHead,
+    OpFill,
+    OpPlace,
+    OpRemainder,
+    OpReject,
+    OpNamed,
+    OpWalk,
+    OpSweep,
+    OpScan,
+    OpScanEnd,
+    OpMassDone,
+    OpDyn,
+    OpAuction
+  } op_kind_e;
+
+  // Progress flags of a running message, kept in crl_ctx_t.flags
+  localparam int unsigned FlagStpCancel = 0;
+  localparam int unsigned FlagBlocked = 1;
+  localparam int unsigned FlagLevelStart = 2;
+  localparam int unsigned FlagSideSell = 3;
+  localparam int unsigned FlagFind = 4;
+  localparam int unsigned FlagScanStop = 5;
+
+  // --------------------------------------------------------------------------
+  // Aggressor attributes
+  // --------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [OrderIdW-1:0] id;
+    crl_side_e           side;
+    logic                market;
+    logic                immediate;
+    logic                post_only;
+    logic                modify;
+    logic                prescan;
+    logic                fok;
+    logic [GroupW-1:0]   stp_group;
+    crl_stp_e            stp_mode;
+    logic [SessionW-1:0] session;
+    logic [PriceW-1:0]   price;
+    logic [QtyW-1:0]     peak;
+    logic [QtyW-1:0]     needed;
+    crl_tif_e            tif;
+  } agg_t;
+
+  // --------------------------------------------------------------------------
+  // Book top row: best bid and best ask of one instrument
+  // --------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic             bid_valid;
+    logic [TickW-1:0] bid_tick;
+    logic             ask_valid;
+    logic [TickW-1:0] ask_tick;
+  } top_t;
+
+  // --------------------------------------------------------------------------
+  // Message context
+  // --------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic          valid;
+    crl_book_msg_t msg;
+    agg_t          agg;
+    crl_ctx_t      prog;
+    op_kind_e      next_kind;
+    logic          known;
+    logic          done;
+    logic [1:0]    ops;
+    logic          auction;
+  } ctx_t;
+
+  // Actions of a fill op against the head order
+  localparam logic [1:0] ActFill = 2'd0;
+  localparam logic [1:0] ActRemove = 2'd1;
+  localparam logic [1:0] ActReduce = 2'd2;
+  localparam logic [1:0] ActAggressor = 2'd3;
+
+  typedef enum logic [1:0] {
+    NamedCancel,
+    NamedReduce,
+    NamedMove
+  } named_e;
+
+  // --------------------------------------------------------------------------
+  // Op payload
+  // --------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic             valid;
+    logic             spec;
+    logic             first;
+    logic [CtxW-1:0]  ctx;
+    op_kind_e         kind;
+    logic             chain;
+    logic             from_head;
+    logic             find;
+    logic [InstW-1:0] instrument;
+    crl_side_e        side;
+    logic [TickW-1:0] tick;
+    logic [SlotW-1:0] slot;
+    logic             at_head;
+    logic [SlotW-1:0] prev_slot;
+    logic [SlotW-1:0] next_slot;
+    crl_order_t       row;
+    crl_level_t       level;
+    crl_inst_dyn_t    dyn;
+    top_t             top;
+    agg_t             agg;
+    named_e           named;
+    logic [7:0]       reason;
+    logic             reject_free;
+    logic             exists;
+    logic [1:0]       action;
+    logic [QtyW-1:0]  fill_qty;
+    logic             stp_both;
+    logic             own;
+    logic             emptied;
+    crl_ctx_t         prog;
+    logic             trade;
+    logic             to_auction;
+    logic             next_we;
+    logic [SlotW-1:0] next_addr;
+    logic [SlotW-1:0] next_data;
+    logic             prev_we;
+    logic [SlotW-1:0] prev_addr;
+    logic [SlotW-1:0] prev_data;
+    logic             top_we;
+    logic             dyn_we;
+  } op_t;
+
+  // --------------------------------------------------------------------------
+  // Helpers
+  // --------------------------------------------------------------------------
+
+  function automatic logic crosses(input crl_side_e side, input logic [TickW-1:0] tick,
+                                   input logic [TickW-1:0] limit);
+    return (side == SideBuy) ? (tick <= limit) : (tick >= limit);
+  endfunction
+
+  // A mass cancel of a session's orders walks the session list; only the
+  // admin mass cancel of a whole instrument sweeps the book.
+  function automatic logic walks_session(input crl_book_kind_e kind, input logic all_sessions);
+    return (kind == BkMassSession) || (kind == BkMassInstrument && !all_sessions);
+  endfunction
+
+  function automatic logic [QtyW-1:0] min_qty(input logic [QtyW-1:0] a, input logic [QtyW-1:0] b);
+    return (a < b) ? a : b;
+  endfunction
+
+endpackage

@@ -1,0 +1,460 @@
+// ============================================================================
+// crl_match_sched.sv
+// Message contexts and the op slot scheduler
+// ============================================================================
+
+module crl_match_sched #(
+    parameter crl_pkg::crl_cfg_t Cfg = crl_pkg::CfgDefault
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic enable_i,
+    input logic slot_i,
+
+    // Dispatcher
+    input  logic                                    issue_valid_i,
+    output logic                                    issue_ready_o,
+    input  crl_pkg::crl_issue_t                     issue_i,
+    input  logic                [crl_pkg::RobW-1:0] rob_head_i,
+    input  logic                                    result_stall_i,
+
+    // Ops in flight, stages 1 to 9
+    input logic [crl_match_pkg::LastStage:1] stage_valid_i,
+    input logic [crl_match_pkg::LastStage:1][crl_match_pkg::CtxW-1:0] stage_ctx_i,
+    input crl_match_pkg::op_kind_e stage4_kind_i,
+
+    // Outcome of the op at c7
+    input logic                                              update_valid_i,
+    input logic                    [crl_match_pkg::CtxW-1:0] update_ctx_i,
+    input crl_pkg::crl_ctx_t                                 update_prog_i,
+    input crl_match_pkg::op_kind_e                           update_kind_i,
+    input logic                                              update_done_i,
+    input logic                                              update_auction_i,
+
+    // Speculative op dropped at c3
+    input logic                           drop_valid_i,
+    input logic [crl_match_pkg::CtxW-1:0] drop_ctx_i,
+
+    // Session walker
+    input  logic walk_slot_valid_i,
+    input  logic walk_done_i,
+    output logic walk_pop_o,
+    output logic walk_start_o,
+
+    // Auction engine
+    output logic                                        auction_start_o,
+    output logic              [crl_match_pkg::CtxW-1:0] auction_ctx_o,
+    input  logic                                        auction_finish_i,
+    input  logic                                        auction_park_i,
+    input  crl_pkg::crl_ctx_t                           auction_prog_i,
+
+    // Op issued this cycle (c0)
+    output logic                                              op_valid_o,
+    output logic                    [crl_match_pkg::CtxW-1:0] op_ctx_o,
+    output crl_match_pkg::op_kind_e                           op_kind_o,
+    output logic                                              op_first_o,
+    output logic                                              op_spec_o,
+    output crl_match_pkg::ctx_t                               op_context_o,
+
+    output crl_match_pkg::ctx_t [crl_match_pkg::NumContexts-1:0] ctx_o,
+
+    // Completion or park
+    output logic                 finish_valid_o,
+    output crl_pkg::crl_finish_t finish_o,
+    output logic                 book_idle_o
+);
+
+  import crl_pkg::*;
+  import crl_match_pkg::*;
+
+  typedef logic [CtxW-1:0] ctx_index_t;
+
+  // ==========================================================================
+  // Context table
+  // ==========================================================================
+
+  ctx_t [NumContexts-1:0] ctx_q;
+
+  assign ctx_o = ctx_q;
+
+  // --------------------------------------------------------------------------
+  // Per-context view of the pipeline
+  // --------------------------------------------------------------------------
+
+  logic [NumContexts-1:0] is_head;
+  logic [NumContexts-1:0] credit;
+  logic [NumContexts-1:0] busy_early;
+  logic [NumContexts-1:0] at_stage4;
+  logic [NumContexts-1:0] younger_than_end;
+
+  always_comb begin
+    for (int index = 0; index < NumContexts; index++) begin
+      is_head[index] = ctx_q[index].valid && (ctx_q[index].msg.rob_index == rob_head_i);
+      credit[index] = is_head[index] ? !result_stall_i : (ctx_q[index].ops < 2'd2);
+      busy_early[index] = 1'b0;
+      younger_than_end[index] = 1'b0;
+      for (int stage = 1; stage <= LastStage; stage++) begin
+        if (stage_valid_i[stage] && stage_ctx_i[stage] == ctx_index_t'(index)) begin
+          if (stage <= 7) busy_early[index] = 1'b1;
+          if (stage < LastStage) younger_than_end[index] = 1'b1;
+        end
+      end
+      at_stage4[index] = stage_valid_i[4] && stage_ctx_i[4] == ctx_index_t'(index);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Candidates
+  // --------------------------------------------------------------------------
+
+  logic       [NumContexts-1:0] known_ready;
+  logic       [NumContexts-1:0] spec_ready;
+  logic       [NumContexts-1:0] walk_ready;
+  logic                         auction_hold;
+  logic                         any_free;
+  ctx_index_t                   free_index;
+
+  always_comb begin
+    auction_hold = 1'b0;
+    any_free     = 1'b0;
+    free_index   = '0;
+    for (int index = NumContexts - 1; index >= 0; index--) begin
+      if (ctx_q[index].valid && ctx_q[index].auction) auction_hold = 1'b1;
+      if (!ctx_q[index].valid) begin
+        any_free   = 1'b1;
+        free_index = ctx_index_t'(index);
+      end
+    end
+
+    for (int index = 0; index < NumContexts; index++) begin
+      logic running;
+      running = ctx_q[index].valid && !ctx_q[index].done && !ctx_q[index].auction && credit[index];
+
+      // A session mass cancel runs on its walker, which reads the list ahead
+      walk_ready[index] = running && walks_session(
+          ctx_q[index].msg.kind, ctx_q[index].msg.quantity[0]) && ctx_q[index].next_kind ==
+          OpWalk && (walk_slot_valid_i || (walk_done_i && !busy_early[index]));
+
+      known_ready[index] = running &&
+          !walks_session(ctx_q[index].msg.kind, ctx_q[index].msg.quantity[0]) &&
+          ctx_q[index].known && !busy_early[index];
+
+      spec_ready[index] = running &&
+          !walks_session(ctx_q[index].msg.kind, ctx_q[index].msg.quantity[0]) && at_stage4[index] &&
+          (stage4_kind_i inside {OpFill, OpSweep, OpScan}) &&
+          !(stage_valid_i[1] && stage_ctx_i[1] == ctx_index_t'(index)) &&
+          !(stage_valid_i[2] && stage_ctx_i[2] == ctx_index_t'(index)) &&
+          !(stage_valid_i[3] && stage_ctx_i[3] == ctx_index_t'(index));
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Slot choice
+  // --------------------------------------------------------------------------
+
+  typedef enum logic [2:0] {
+    PickNone,
+    PickKnown,
+    PickWalk,
+    PickOffer,
+    PickSpec
+  } pick_e;
+
+  pick_e      pick;
+  ctx_index_t pick_index;
+  logic       offer_ok;
+  logic       offer_head;
+
+  assign offer_head = issue_i.msg.rob_index == rob_head_i;
+  assign offer_ok   = issue_valid_i && any_free && (!offer_head || !result_stall_i);
+
+  always_comb begin
+    pick       = PickNone;
+    pick_index = '0;
+    if (slot_i && enable_i && !auction_hold) begin
+      // Head continuation first
+      for (int index = NumContexts - 1; index >= 0; index--) begin
+        if ((known_ready[index] || walk_ready[index]) && is_head[index]) begin
+          pick       = walk_ready[index] ? PickWalk : PickKnown;
+          pick_index = ctx_index_t'(index);
+        end
+      end
+      if (pick == PickNone) begin
+        for (int index = NumContexts - 1; index >= 0; index--) begin
+          if (known_ready[index] || walk_ready[index]) begin
+            pick       = walk_ready[index] ? PickWalk : PickKnown;
+            pick_index = ctx_index_t'(index);
+          end
+        end
+      end
+      if (pick == PickNone && offer_ok) begin
+        pick       = PickOffer;
+        pick_index = free_index;
+      end
+      if (pick == PickNone) begin
+        for (int index = NumContexts - 1; index >= 0; index--) begin
+          if (spec_ready[index]) begin
+            pick       = PickSpec;
+            pick_index = ctx_index_t'(index);
+          end
+        end
+      end
+    end
+  end
+
+  assign issue_ready_o = pick == PickOffer;
+  assign walk_pop_o    = pick == PickWalk && walk_slot_valid_i;
+
+  // --------------------------------------------------------------------------
+  // Context of a new or resumed message
+  // --------------------------------------------------------------------------
+
+  ctx_t     offer_ctx;
+  op_kind_e offer_kind;
+  agg_t     offer_agg;
+
+  always_comb begin
+    offer_agg = '0;
+    offer_agg.id = issue_i.msg.order_id;
+    offer_agg.side = issue_i.msg.side;
+    offer_agg.market = issue_i.msg.ord_type == OrdMarket;
+    offer_agg.immediate = issue_i.msg.tif != TifDay;
+    offer_agg.fok = issue_i.msg.tif == TifFok;
+    offer_agg.prescan = (issue_i.msg.tif == TifFok) || (issue_i.msg.ord_type == OrdMinQty);
+    offer_agg.needed = (issue_i.msg.tif == TifFok) ? issue_i.msg.quantity : issue_i.msg.aux_qty;
+    offer_agg.post_only = issue_i.msg.post_only;
+    offer_agg.stp_group = issue_i.msg.stp_group;
+    offer_agg.stp_mode = Cfg.EnStp ? issue_i.msg.stp_mode : StpNone;
+    offer_agg.session = issue_i.msg.session;
+    offer_agg.price = issue_i.msg.price;
+    offer_agg.tif = issue_i.msg.tif;
+    offer_agg.modify = issue_i.msg.kind == BkModify;
+    offer_agg.peak      = (Cfg.EnIceberg && issue_i.msg.ord_type == OrdIceberg) ?
+                          issue_i.msg.aux_qty : '0;
+
+    unique case (issue_i.msg.kind)
+      BkNew: offer_kind = OpHead;
+      BkCancel, BkModify: offer_kind = OpNamed;
+      BkMassSession: offer_kind = OpWalk;
+      BkMassInstrument:
+      offer_kind = walks_session(issue_i.msg.kind, issue_i.msg.quantity[0]) ? OpWalk : OpSweep;
+      BkState, BkRefPrice, BkIndicative: offer_kind = OpDyn;
+      default: offer_kind = OpMassDone;
+    endcase
+    if (issue_i.resume) begin
+      offer_kind = (issue_i.msg.kind inside {BkState, BkIndicative}) ? OpAuction :
+                   op_kind_e'(issue_i.ctx.phase);
+    end
+
+    offer_ctx           = '0;
+    offer_ctx.valid     = 1'b1;
+    offer_ctx.msg       = issue_i.msg;
+    offer_ctx.agg       = offer_agg;
+    offer_ctx.next_kind = offer_kind;
+    offer_ctx.auction   = offer_kind == OpAuction;
+    if (issue_i.resume) begin
+      offer_ctx.prog = issue_i.ctx;
+    end else begin
+      offer_ctx.prog.remaining = issue_i.msg.quantity;
+      offer_ctx.prog.limit_tick = issue_i.msg.tick;
+      offer_ctx.prog.flags[FlagFind] = 1'b1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Op out at c0
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    op_valid_o   = 1'b0;
+    op_ctx_o     = pick_index;
+    op_kind_o    = ctx_q[pick_index].next_kind;
+    op_first_o   = 1'b0;
+    op_spec_o    = 1'b0;
+    op_context_o = ctx_q[pick_index];
+    unique case (pick)
+      PickKnown: op_valid_o = 1'b1;
+      PickWalk: begin
+        op_valid_o = 1'b1;
+        op_kind_o  = walk_slot_valid_i ? OpWalk : OpMassDone;
+      end
+      PickOffer: begin
+        op_valid_o   = !(offer_kind inside {OpAuction, OpWalk});
+        op_kind_o    = offer_kind;
+        op_first_o   = !issue_i.resume && issue_i.msg.kind == BkNew;
+        op_context_o = offer_ctx;
+      end
+      PickSpec: begin
+        op_valid_o = 1'b1;
+        op_kind_o  = stage4_kind_i;
+        op_spec_o  = 1'b1;
+      end
+      default:   op_valid_o = 1'b0;
+    endcase
+  end
+
+  // ==========================================================================
+  // Context updates
+  // ==========================================================================
+
+  // The op at c9 ends the message or parks it when no younger op of its
+  // message is in flight.
+  logic       end_valid;
+  ctx_index_t end_index;
+  logic       end_finish;
+  logic       end_park;
+
+  assign end_valid = stage_valid_i[LastStage];
+  assign end_index = stage_ctx_i[LastStage];
+
+  always_comb begin
+    end_finish = 1'b0;
+    end_park   = 1'b0;
+    if (end_valid && !younger_than_end[end_index] && !ctx_q[end_index].auction) begin
+      if (ctx_q[end_index].done) begin
+        end_finish = 1'b1;
+      end else if (!is_head[end_index] && ctx_q[end_index].ops == 2'd2 &&
+                   !(pick != PickNone && pick_index == end_index)) begin
+        end_park = 1'b1;
+      end
+    end
+  end
+
+  logic auction_active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_q <= '0;
+    end else begin
+      // Issue
+      if (pick != PickNone) begin
+        if (pick == PickOffer) begin
+          ctx_q[pick_index]     <= offer_ctx;
+          ctx_q[pick_index].ops <= (offer_kind inside {OpAuction, OpWalk}) ? 2'd0 : 2'd1;
+        end else begin
+          ctx_q[pick_index].known <= 1'b0;
+          if (ctx_q[pick_index].ops != 2'd3) begin
+            ctx_q[pick_index].ops <= ctx_q[pick_index].ops + 2'd1;
+          end
+          if (pick == PickWalk && !walk_slot_valid_i) begin
+            ctx_q[pick_index].next_kind <= OpMassDone;
+          end
+        end
+      end
+
+      // Outcome at c7
+      if (update_valid_i) begin
+        ctx_q[update_ctx_i].prog      <= update_prog_i;
+        ctx_q[update_ctx_i].next_kind <= update_kind_i;
+        ctx_q[update_ctx_i].known     <= !update_done_i;
+        ctx_q[update_ctx_i].done      <= update_done_i;
+        ctx_q[update_ctx_i].auction   <= update_auction_i;
+      end
+
+      // A dropped speculative op gives its place back
+      if (drop_valid_i) begin
+        ctx_q[drop_ctx_i].ops <= ctx_q[drop_ctx_i].ops - 2'd1;
+      end
+
+      // End of a message or park
+      if (end_finish || end_park) begin
+        ctx_q[end_index].valid <= 1'b0;
+      end
+
+      // Auction engine done
+      if (auction_finish_i) begin
+        ctx_q[auction_ctx_o].valid <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Auction engine start
+  // ==========================================================================
+
+  // The engine runs once the pipeline has drained, and holds every slot until
+  // it finishes or parks.
+  always_comb begin
+    auction_ctx_o = '0;
+    for (int index = NumContexts - 1; index >= 0; index--) begin
+      if (ctx_q[index].valid && ctx_q[index].auction) auction_ctx_o = ctx_index_t'(index);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      auction_active_q <= 1'b0;
+    end else if (auction_start_o) begin
+      auction_active_q <= 1'b1;
+    end else if (auction_finish_i) begin
+      auction_active_q <= 1'b0;
+    end
+  end
+
+  assign auction_start_o = auction_hold && !auction_active_q && !(|stage_valid_i);
+
+  // ==========================================================================
+  // Finish, park and walker start
+  // ==========================================================================
+
+  logic walk_start_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_start_q <= 1'b0;
+    end else begin
+      walk_start_q <= pick == PickOffer && walks_session(issue_i.msg.kind, issue_i.msg.quantity[0]);
+    end
+  end
+
+  // Finish and park leave in the op's c9, one cycle after its last write, so
+  // the park decision and the reorder buffer head are seen in one cycle.
+  always_comb begin
+    finish_valid_o = end_finish || end_park || auction_finish_i;
+    finish_o       = '0;
+    if (auction_finish_i) begin
+      finish_o.rob_index = ctx_q[auction_ctx_o].msg.rob_index;
+      finish_o.park      = auction_park_i;
+      finish_o.ctx       = auction_prog_i;
+    end else begin
+      finish_o.rob_index = ctx_q[end_index].msg.rob_index;
+      finish_o.park      = end_park;
+      finish_o.ctx       = ctx_q[end_index].prog;
+      finish_o.ctx.phase = 4'(ctx_q[end_index].next_kind);
+    end
+  end
+
+  assign walk_start_o = walk_start_q;
+
+  always_comb begin
+    book_idle_o = !(|stage_valid_i) && !finish_valid_o && !auction_active_q;
+    for (int index = 0; index < NumContexts; index++) begin
+      if (ctx_q[index].valid) book_idle_o = 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_one_finish_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(auction_finish_i && (end_finish || end_park)));
+
+  a_offer_free_context :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_ready_o |-> issue_valid_i && !ctx_q[pick_index].valid);
+
+  a_issue_on_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) op_valid_o |-> slot_i);
+
+  a_non_head_two_records :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      op_valid_o && !is_head[op_ctx_o] && pick != PickOffer |-> ctx_q[op_ctx_o].ops < 2'd2);
+
+  a_no_issue_while_auction :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) auction_active_q |-> !op_valid_o);
+`endif
+
+endmodule

@@ -1,0 +1,199 @@
+// ============================================================================
+// crl_match_walk.sv
+// Session list walker of a session mass cancel
+// ============================================================================
+
+module crl_match_walk #(
+    parameter crl_pkg::crl_cfg_t Cfg = crl_pkg::CfgDefault
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                         start_i,
+    input logic [crl_pkg::SessionW-1:0] session_i,
+    input logic                         one_instrument_i,
+    input logic [   crl_pkg::InstW-1:0] instrument_i,
+
+    // Session list reads in the order pool
+    output logic                         head_read_o,
+    output logic [crl_pkg::SessionW-1:0] head_index_o,
+    input  logic                         head_valid_i,
+    input  logic [   crl_pkg::SlotW-1:0] head_i,
+    input  logic [   crl_pkg::InstW-1:0] head_instrument_i,
+    output logic                         next_read_o,
+    output logic [   crl_pkg::SlotW-1:0] next_index_o,
+    input  logic                         next_valid_i,
+    input  logic [   crl_pkg::SlotW-1:0] next_i,
+    input  logic [   crl_pkg::InstW-1:0] next_instrument_i,
+
+    // Slots for walk-cancel ops
+    output logic                      slot_valid_o,
+    output logic [crl_pkg::SlotW-1:0] slot_o,
+    input  logic                      pop_i,
+    output logic                      done_o
+);
+
+  import crl_pkg::*;
+
+  localparam int unsigned Depth = 4;
+  localparam int unsigned CountBits = $clog2(Depth + 1);
+  localparam int unsigned SettleBits = 4;
+
+  // The pool finishes a retired beat's list update within eight cycles, and a
+  // session mass cancel is a barrier, so the walk starts that long after issue.
+  localparam logic [SettleBits-1:0] SettleCycles = SettleBits'(8);
+
+  typedef enum logic [2:0] {
+    WalkIdle,
+    WalkSettle,
+    WalkHead,
+    WalkNext,
+    WalkEnd
+  } walk_state_e;
+
+  walk_state_e                             state_q;
+  logic        [SettleBits-1:0]            settle_q;
+  logic                                    read_pending_q;
+  logic                                    head_pending_q;
+  logic        [     SlotW-1:0]            last_slot_q;
+  logic        [  SessionW-1:0]            session_q;
+  logic                                    one_instrument_q;
+  logic        [     InstW-1:0]            instrument_q;
+
+  // --------------------------------------------------------------------------
+  // Slot FIFO
+  // --------------------------------------------------------------------------
+
+  logic        [     Depth-1:0][SlotW-1:0] fifo_q;
+  logic        [ CountBits-1:0]            count_q;
+  logic                                    push;
+  logic        [     SlotW-1:0]            push_slot;
+  logic                                    found;
+  logic        [     InstW-1:0]            found_instrument;
+  logic                                    room;
+
+  assign slot_valid_o = count_q != '0;
+  assign slot_o       = fifo_q[0];
+  // A read issued now pushes at most one slot next cycle
+  assign room         = (count_q + CountBits'(push)) < CountBits'(Depth);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fifo_q  <= '0;
+      count_q <= '0;
+    end else begin
+      if (pop_i) begin
+        for (int index = 0; index < Depth - 1; index++) begin
+          fifo_q[index] <= fifo_q[index+1];
+        end
+      end
+      if (push) begin
+        fifo_q[count_q-CountBits'(pop_i)] <= push_slot;
+      end
+      count_q <= count_q + CountBits'(push) - CountBits'(pop_i);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // List reads
+  // --------------------------------------------------------------------------
+
+  assign head_read_o = state_q == WalkHead && !read_pending_q;
+  assign head_index_o = session_q;
+  // The next link of a slot is read in the cycle its own read returns, so
+  // the walker follows one link per cycle while the FIFO has room.
+  assign next_read_o  = room && ((read_pending_q && found) ||
+                                 (state_q == WalkNext && !read_pending_q));
+  assign next_index_o = read_pending_q ? push_slot : last_slot_q;
+
+  // Orders of other instruments are passed over without an op
+  always_comb begin
+    found            = 1'b0;
+    push_slot        = head_i;
+    found_instrument = head_instrument_i;
+    if (read_pending_q) begin
+      if (head_pending_q) begin
+        found = head_valid_i;
+      end else begin
+        found            = next_valid_i;
+        push_slot        = next_i;
+        found_instrument = next_instrument_i;
+      end
+    end
+    push = found && (!one_instrument_q || found_instrument == instrument_q);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q          <= WalkIdle;
+      settle_q         <= '0;
+      read_pending_q   <= 1'b0;
+      head_pending_q   <= 1'b0;
+      last_slot_q      <= '0;
+      session_q        <= '0;
+      one_instrument_q <= 1'b0;
+      instrument_q     <= '0;
+    end else begin
+      read_pending_q <= head_read_o || next_read_o;
+      head_pending_q <= head_read_o;
+      if (found) begin
+        last_slot_q <= push_slot;
+      end
+
+      unique case (state_q)
+        WalkIdle: begin
+          if (start_i) begin
+            state_q          <= WalkSettle;
+            settle_q         <= '0;
+            session_q        <= session_i;
+            one_instrument_q <= one_instrument_i;
+            instrument_q     <= instrument_i;
+          end
+        end
+        WalkSettle: begin
+          settle_q <= settle_q + 1'b1;
+          if (settle_q == SettleCycles) begin
+            state_q <= WalkHead;
+          end
+        end
+        WalkHead, WalkNext: begin
+          if (read_pending_q) begin
+            state_q <= found ? WalkNext : WalkEnd;
+          end
+        end
+        WalkEnd: begin
+          if (start_i) begin
+            state_q          <= WalkSettle;
+            settle_q         <= '0;
+            session_q        <= session_i;
+            one_instrument_q <= one_instrument_i;
+            instrument_q     <= instrument_i;
+          end
+        end
+        default: state_q <= WalkIdle;
+      endcase
+    end
+  end
+
+  assign done_o = state_q == WalkEnd && count_q == '0;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_slot_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> 32'(push_slot) < Cfg.NumOrders);
+
+  a_pop_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> slot_valid_o);
+
+  a_push_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      push |-> count_q < CountBits'(Depth) || pop_i);
+
+  a_one_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(head_read_o && next_read_o));
+`endif
+
+endmodule

@@ -1,0 +1,592 @@
+// ============================================================================
+// crl_match_write.sv
+// Book writes and result record of an op at c6
+// ============================================================================
+
+module crl_match_write #(
+    parameter crl_pkg::crl_cfg_t Cfg = crl_pkg::CfgDefault
+) (
+    input crl_match_pkg::op_t                       op_i,
+    input crl_match_pkg::ctx_t                      ctx_i,
+    input logic                [crl_pkg::SlotW-1:0] next_i,
+    input logic                [  Cfg.NumTicks-1:0] bits_i,
+
+    output crl_match_pkg::op_t                        op_o,
+    output logic                                      order_write_o,
+    output logic                 [crl_pkg::SlotW-1:0] order_addr_o,
+    output crl_pkg::crl_order_t                       order_wdata_o,
+    output logic                                      level_write_o,
+    output crl_pkg::crl_level_t                       level_wdata_o,
+    output logic                                      bitmap_write_o,
+    output logic                 [  Cfg.NumTicks-1:0] bitmap_wdata_o,
+    output logic                                      result_valid_o,
+    output crl_pkg::crl_result_t                      result_o
+);
+
+  import crl_pkg::*;
+  import crl_match_pkg::*;
+
+  localparam int unsigned IdSlotBits = id_slot_w(Cfg);
+
+  typedef logic [Cfg.NumTicks-1:0] bits_t;
+
+  function automatic bits_t tick_bit(input logic [TickW-1:0] tick);
+    return bits_t'(1) << tick;
+  endfunction
+
+  localparam logic [OrderIdW-1:0] SlotMask = OrderIdW'((64'd1 << IdSlotBits) - 64'd1);
+
+  function automatic logic [SlotW-1:0] slot_of(input logic [OrderIdW-1:0] id);
+    return SlotW'(id & SlotMask);
+  endfunction
+
+  function automatic logic [OrderIdW-1:0] id_of(input logic [15:0] generation,
+                                                input logic [SlotW-1:0] slot);
+    return (OrderIdW'(generation) << IdSlotBits) | (OrderIdW'(slot) & SlotMask);
+  endfunction
+
+
+  op_t              op6;
+  ctx_t             ctx6;
+  logic [SlotW-1:0] next6;
+
+  assign op6   = op_i;
+  assign ctx6  = ctx_i;
+  assign next6 = next_i;
+
+  // A first op carries the progress it set up at c2; later ops take the
+  // context, which their predecessor updated at its c7.
+  crl_ctx_t prog6;
+
+  assign prog6 = op6.from_head ? op6.prog : ctx6.prog;
+
+  // Fill arithmetic
+  crl_order_t            fill_row;
+  crl_level_t            fill_level;
+  logic                  fill_refill;
+  logic                  fill_done;
+  logic                  fill_empty;
+  logic       [QtyW-1:0] fill_remaining;
+  logic       [QtyW-1:0] fill_quantity;
+  logic       [QtyW-1:0] fill_leaves;
+
+  crl_match_fill #(
+      .Cfg(Cfg)
+  ) u_fill (
+      .remaining_i   (prog6.remaining),
+      .resting_i     (op6.row),
+      .level_i       (op6.level),
+      .next_i        (next6),
+      .fill_qty_i    (op6.fill_qty),
+      .action_i      (op6.action),
+      .row_o         (fill_row),
+      .level_o       (fill_level),
+      .refill_o      (fill_refill),
+      .resting_done_o(fill_done),
+      .level_empty_o (fill_empty),
+      .remaining_o   (fill_remaining),
+      .quantity_o    (fill_quantity),
+      .leaves_o      (fill_leaves)
+  );
+
+  // A decrement that removes the resting order also reduces the aggressor
+  logic [QtyW-1:0] agg_left6;
+
+  always_comb begin
+    agg_left6 = fill_remaining;
+    if (op6.action == ActRemove && op6.agg.stp_mode == StpDecrement) begin
+      agg_left6 = prog6.remaining - (op6.row.visible + op6.row.hidden);
+    end
+  end
+
+  // Unlink and reduce arithmetic of a named, walked or swept order
+  logic                   unlink_is_head;
+  logic                   unlink_is_tail;
+  logic                   unlink_empties;
+  crl_level_t             unlink_level;
+  logic       [ QtyW-1:0] target_leaves;
+  logic       [ QtyW-1:0] reduce_visible;
+  logic       [ QtyW-1:0] reduce_hidden;
+  logic       [SlotW-1:0] unlink_next;
+
+  assign target_leaves  = op6.row.visible + op6.row.hidden;
+  assign reduce_visible = min_qty(op6.row.visible, ctx6.msg.quantity);
+  assign reduce_hidden  = ctx6.msg.quantity - reduce_visible;
+  assign unlink_is_head = op6.level.head == op6.slot;
+  assign unlink_is_tail = op6.level.tail == op6.slot;
+  assign unlink_empties = op6.level.count == 16'd1;
+  assign unlink_next    = (op6.kind == OpSweep) ? next6 : op6.next_slot;
+
+  // The previous order of a swept one is the last order the sweep skipped in
+  // the same level, which the context keeps in scan_sum.
+  logic [SlotW-1:0] sweep_prev;
+  assign sweep_prev = SlotW'(prog6.scan_sum);
+
+  always_comb begin
+    unlink_level = op6.level;
+    if (op6.kind == OpNamed && op6.named == NamedReduce) begin
+      unlink_level.visible = op6.level.visible - 48'(op6.row.visible) + 48'(reduce_visible);
+      unlink_level.hidden  = op6.level.hidden - 48'(op6.row.hidden) + 48'(reduce_hidden);
+    end else begin
+      unlink_level.count   = op6.level.count - 16'd1;
+      unlink_level.visible = op6.level.visible - 48'(op6.row.visible);
+      unlink_level.hidden  = op6.level.hidden - 48'(op6.row.hidden);
+      if (unlink_is_head) begin
+        unlink_level.head = unlink_next;
+      end
+      if (unlink_is_tail) begin
+        unlink_level.tail = (op6.kind == OpSweep) ? sweep_prev : op6.prev_slot;
+      end
+    end
+  end
+
+  // Place arithmetic
+  logic       [ QtyW-1:0] place_visible;
+  logic       [ QtyW-1:0] place_hidden;
+  crl_level_t             place_level;
+  crl_order_t             place_row;
+  logic       [SlotW-1:0] agg_slot6;
+
+  assign agg_slot6 = slot_of(op6.agg.id);
+  assign place_visible = (op6.agg.peak != '0) ? min_qty(
+      op6.agg.peak, prog6.remaining
+  ) : prog6.remaining;
+  assign place_hidden = prog6.remaining - place_visible;
+
+  always_comb begin
+    place_level = op6.level;
+    if (op6.exists) begin
+      place_level.tail    = agg_slot6;
+      place_level.count   = op6.level.count + 16'd1;
+      place_level.visible = op6.level.visible + 48'(place_visible);
+      place_level.hidden  = op6.level.hidden + 48'(place_hidden);
+    end else begin
+      place_level.head    = agg_slot6;
+      place_level.tail    = agg_slot6;
+      place_level.count   = 16'd1;
+      place_level.visible = 48'(place_visible);
+      place_level.hidden  = 48'(place_hidden);
+    end
+
+    place_row            = '0;
+    place_row.in_use     = 1'b1;
+    place_row.generation = 16'(op6.agg.id[OrderIdW-1:IdSlotBits]);
+    place_row.instrument = op6.instrument;
+    place_row.side       = op6.agg.side;
+    place_row.tick       = op6.tick;
+    place_row.price      = op6.agg.price;
+    place_row.visible    = place_visible;
+    place_row.hidden     = place_hidden;
+    place_row.peak       = op6.agg.peak;
+    place_row.session    = op6.agg.session;
+    place_row.stp_group  = op6.agg.stp_group;
+    place_row.stp_mode   = op6.agg.stp_mode;
+    place_row.post_only  = op6.agg.post_only;
+    place_row.tif        = op6.agg.tif;
+  end
+
+  // Pre-scan sums
+  logic            scan_by_order;
+  logic            scan_level_end;
+  logic [QtyW-1:0] scan_pending;
+  logic [    49:0] scan_total;
+  logic [QtyW-1:0] scan_sum;
+  logic [QtyW-1:0] scan_count;
+
+  if (Cfg.EnStp) begin : gen_scan_by_order
+    assign scan_by_order = (op6.agg.stp_mode != StpNone) && (op6.agg.stp_group != '0);
+  end else begin : gen_scan_by_level
+    assign scan_by_order = 1'b0;
+  end
+  assign scan_count     = op6.at_head ? 32'(op6.level.count) : prog6.count;
+  assign scan_level_end = scan_count == 32'd1;
+  assign scan_pending   = (op6.at_head ? '0 : prog6.filled) + (op6.own ? '0 : op6.row.hidden);
+
+  always_comb begin
+    scan_total = 50'(prog6.scan_sum);
+    if (!scan_by_order) begin
+      scan_total = scan_total + 50'(op6.level.visible) + 50'(op6.level.hidden);
+    end else if (op6.agg.stp_mode == StpCancelResting) begin
+      if (!op6.own) begin
+        scan_total = scan_total + 50'(op6.row.visible) + 50'(op6.row.hidden);
+      end
+    end else if (!op6.own) begin
+      scan_total = scan_total + 50'(op6.row.visible) + (scan_level_end ? 50'(scan_pending) : 50'd0);
+    end
+  end
+
+  assign scan_sum = (scan_total >= 50'(op6.agg.needed)) ? op6.agg.needed : scan_total[QtyW-1:0];
+
+  // Which writes the op makes
+  logic order_write6;
+  logic level_write6;
+  logic bitmap_write6;
+  logic removes6;
+  logic emptied6;
+
+  always_comb begin
+    order_write6  = 1'b0;
+    level_write6  = 1'b0;
+    bitmap_write6 = 1'b0;
+    removes6      = 1'b0;
+    emptied6      = 1'b0;
+    if (op6.valid) begin
+      unique case (op6.kind)
+        OpFill: begin
+          order_write6  = op6.action != ActAggressor;
+          removes6      = fill_done;
+          emptied6      = fill_empty;
+          level_write6  = op6.action != ActAggressor && !fill_empty;
+          bitmap_write6 = fill_empty;
+        end
+        OpPlace: begin
+          order_write6  = 1'b1;
+          level_write6  = 1'b1;
+          bitmap_write6 = !op6.exists;
+        end
+        OpNamed, OpWalk: begin
+          order_write6  = 1'b1;
+          removes6      = op6.named != NamedReduce;
+          emptied6      = removes6 && unlink_empties;
+          level_write6  = !emptied6;
+          bitmap_write6 = emptied6;
+        end
+        OpSweep: begin
+          if (!op6.find && op6.own) begin
+            order_write6  = 1'b1;
+            removes6      = 1'b1;
+            emptied6      = unlink_empties;
+            level_write6  = !unlink_empties;
+            bitmap_write6 = unlink_empties;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Order, level and bitmap writes
+  always_comb begin
+    order_wdata_o = fill_row;
+    level_wdata_o = fill_level;
+    unique case (op6.kind)
+      OpPlace: begin
+        order_wdata_o = place_row;
+        level_wdata_o = place_level;
+      end
+      OpNamed, OpWalk, OpSweep: begin
+        order_wdata_o = op6.row;
+        level_wdata_o = unlink_level;
+        if (op6.named == NamedReduce && op6.kind == OpNamed) begin
+          order_wdata_o.visible = reduce_visible;
+          order_wdata_o.hidden  = reduce_hidden;
+        end else begin
+          order_wdata_o.in_use = 1'b0;
+        end
+      end
+      default: ;
+    endcase
+    bitmap_wdata_o = (op6.kind == OpPlace) ? bits_i | tick_bit(op6.tick) :
+        bits_i & ~tick_bit(op6.tick);
+  end
+
+  // Result record
+  logic        has_result6;
+  crl_result_t result6;
+  crl_reason_e mass_reason6;
+
+  assign mass_reason6 = (ctx6.msg.aux_qty[7:0] != 8'h00) ? crl_reason_e'(ctx6.msg.aux_qty[7:0]) :
+                        RsnMassCancel;
+
+  always_comb begin
+    has_result6        = op6.valid;
+    result6            = '0;
+    result6.instrument = op6.instrument;
+    result6.state      = op6.dyn.state;
+
+    unique case (op6.kind)
+      OpReject: begin
+        result6.kind          = ResReject;
+        result6.reason        = op6.reason;
+        result6.order_id      = ctx6.msg.order_id;
+        result6.order_session = ctx6.msg.session;
+        result6.flags.last    = !walks_session(ctx6.msg.kind, ctx6.msg.quantity[0]);
+        result6.pool_op       = op6.reject_free ? PoolFree : PoolNone;
+        if (walks_session(ctx6.msg.kind, ctx6.msg.quantity[0])) begin
+          result6.order_id   = OrderIdW'(op6.slot);
+          result6.instrument = ctx6.msg.instrument;
+        end
+      end
+
+      OpScanEnd: begin
+        result6.kind          = ResReject;
+        result6.reason        = op6.agg.fok ? RsnFokUnfilled : RsnMinQtyUnmet;
+        result6.order_id      = ctx6.msg.order_id;
+        result6.order_session = ctx6.msg.session;
+        result6.flags.last    = 1'b1;
+        result6.pool_op       = PoolFree;
+      end
+
+      OpScan: begin
+        result6.kind          = ResStep;
+        result6.order_id      = ctx6.msg.order_id;
+        result6.order_session = ctx6.msg.session;
+        result6.quantity      = scan_sum;
+      end
+
+      OpRemainder: begin
+        result6.kind = ResCancel;
+        result6.reason        = prog6.flags[FlagStpCancel] ? RsnSelfTrade :
+                                !op6.agg.market ? RsnIocRemainder :
+                                (prog6.flags[FlagBlocked] && Cfg.EnPriceBand &&
+                                 ctx6.msg.band_ticks != '0 && op6.dyn.ref_valid) ?
+                                RsnBandRemainder : RsnMarketRemainder;
+        result6.order_id = op6.agg.id;
+        result6.order_session = op6.agg.session;
+        result6.price = op6.agg.price;
+        result6.quantity = prog6.remaining;
+        result6.flags.side = op6.agg.side;
+        result6.flags.last = 1'b1;
+        result6.pool_op = PoolFree;
+      end
+
+      OpPlace: begin
+        result6.kind          = ResPlace;
+        result6.order_id      = op6.agg.id;
+        result6.order_session = op6.agg.session;
+        result6.price         = op6.agg.price;
+        result6.leaves        = prog6.remaining;
+        result6.display       = place_visible;
+        result6.flags.side    = op6.agg.side;
+        result6.flags.last    = 1'b1;
+        result6.pool_op       = op6.agg.modify ? PoolNone : PoolLink;
+      end
+
+      OpFill: begin
+        result6.order_id          = id_of(op6.row.generation, op6.slot);
+        result6.order_session     = op6.row.session;
+        result6.price             = op6.row.price;
+        result6.flags.side        = op6.row.side;
+        result6.flags.was_resting = 1'b1;
+        unique case (op6.action)
+          ActFill: begin
+            result6.kind                 = ResFill;
+            result6.contra_id            = op6.agg.id;
+            result6.contra_session       = op6.agg.session;
+            result6.quantity             = fill_quantity;
+            result6.leaves               = fill_leaves;
+            result6.contra_leaves        = fill_remaining;
+            result6.display              = fill_row.visible;
+            result6.flags.refill         = fill_refill;
+            result6.flags.aggressor_done = fill_remaining == '0;
+            result6.flags.last           = fill_remaining == '0;
+            result6.pool_op              = fill_done ? PoolUnlinkFree : PoolNone;
+            result6.free_contra          = fill_remaining == '0;
+          end
+          ActAggressor: begin
+            result6               = '0;
+            result6.instrument    = op6.instrument;
+            result6.state         = op6.dyn.state;
+            result6.kind          = ResCancel;
+            result6.reason        = RsnSelfTrade;
+            result6.order_id      = op6.agg.id;
+            result6.order_session = op6.agg.session;
+            result6.price         = op6.agg.price;
+            result6.quantity      = prog6.remaining;
+            result6.flags.side    = op6.agg.side;
+            result6.flags.last    = 1'b1;
+            result6.pool_op       = PoolFree;
+          end
+          default: begin
+            result6.reason   = RsnSelfTrade;
+            result6.kind     = (op6.action == ActReduce) ? ResReduce : ResCancel;
+            result6.quantity = fill_quantity;
+            result6.leaves   = fill_leaves;
+            result6.display  = (op6.action == ActReduce) ? fill_row.visible : op6.row.visible;
+            result6.pool_op  = (op6.action == ActReduce) ? PoolNone : PoolUnlinkFree;
+            if (op6.agg.stp_mode == StpDecrement) begin
+              result6.quantity         = (op6.action == ActReduce) ? prog6.remaining :
+                                         op6.row.visible + op6.row.hidden;
+              result6.contra_id = op6.agg.id;
+              result6.contra_session = op6.agg.session;
+              result6.contra_leaves = agg_left6;
+              result6.flags.stp_contra = 1'b1;
+              result6.flags.last = agg_left6 == '0;
+              result6.free_contra = agg_left6 == '0;
+            end
+          end
+        endcase
+      end
+
+      OpNamed: begin
+        result6.order_id          = ctx6.msg.order_id;
+        result6.order_session     = op6.row.session;
+        result6.price             = op6.row.price;
+        result6.flags.side        = op6.row.side;
+        result6.flags.was_resting = 1'b1;
+        unique case (op6.named)
+          NamedReduce: begin
+            result6.kind       = ResReduce;
+            result6.quantity   = target_leaves - ctx6.msg.quantity;
+            result6.leaves     = ctx6.msg.quantity;
+            result6.display    = reduce_visible;
+            result6.flags.last = 1'b1;
+          end
+          NamedMove: begin
+            result6.kind     = ResUnlink;
+            result6.quantity = target_leaves;
+            result6.display  = op6.row.visible;
+          end
+          default: begin
+            result6.kind       = ResCancel;
+            result6.reason     = RsnRequested;
+            result6.quantity   = target_leaves;
+            result6.display    = op6.row.visible;
+            result6.flags.last = 1'b1;
+            result6.pool_op    = PoolUnlinkFree;
+          end
+        endcase
+      end
+
+      OpWalk, OpSweep: begin
+        has_result6               = op6.valid && (op6.kind == OpWalk || (!op6.find && op6.own));
+        result6.kind              = ResCancel;
+        result6.reason            = mass_reason6;
+        result6.order_id          = id_of(op6.row.generation, op6.slot);
+        result6.order_session     = op6.row.session;
+        result6.price             = op6.row.price;
+        result6.quantity          = target_leaves;
+        result6.display           = op6.row.visible;
+        result6.flags.side        = op6.row.side;
+        result6.flags.was_resting = 1'b1;
+        result6.pool_op           = PoolUnlinkFree;
+      end
+
+      OpMassDone: begin
+        result6.kind          = ResMassDone;
+        result6.order_session = ctx6.msg.session;
+        result6.quantity      = prog6.count;
+        result6.flags.last    = 1'b1;
+      end
+
+      OpDyn: begin
+        has_result6        = op6.valid && !op6.to_auction;
+        result6.flags.last = 1'b1;
+        unique case (ctx6.msg.kind)
+          BkState: begin
+            result6.kind  = ResState;
+            result6.state = ctx6.msg.state;
+          end
+          BkRefPrice: begin
+            result6.kind  = ResAdminAck;
+            result6.price = ctx6.msg.price;
+          end
+          default: result6.kind = ResNone;
+        endcase
+      end
+
+      default: has_result6 = 1'b0;
+    endcase
+  end
+
+  // Progress of the message after this op
+  logic [SlotW-1:0] link_tail6;
+
+  assign link_tail6 = op6.level.tail;
+
+  always_comb begin
+    op_o           = op_i;
+    op_o.emptied   = emptied6;
+    op_o.next_slot = (op6.kind inside {OpFill, OpSweep, OpScan}) ? next6 : op6.next_slot;
+    op_o.prog      = prog6;
+    op_o.trade     = op6.kind == OpFill && op6.action == ActFill;
+    op_o.next_we   = 1'b0;
+    op_o.prev_we   = 1'b0;
+    op_o.top_we    = 1'b0;
+    op_o.dyn_we    = 1'b0;
+
+    // Link writes at c7
+    unique case (op6.kind)
+      OpFill: begin
+        if (fill_refill && op6.level.count != 16'd1) begin
+          op_o.next_we   = 1'b1;
+          op_o.next_addr = link_tail6;
+          op_o.next_data = op6.slot;
+          op_o.prev_we   = 1'b1;
+          op_o.prev_addr = op6.slot;
+          op_o.prev_data = link_tail6;
+        end
+      end
+      OpPlace: begin
+        if (op6.exists) begin
+          op_o.next_we   = 1'b1;
+          op_o.next_addr = link_tail6;
+          op_o.next_data = agg_slot6;
+          op_o.prev_we   = 1'b1;
+          op_o.prev_addr = agg_slot6;
+          op_o.prev_data = link_tail6;
+        end
+      end
+      OpNamed, OpWalk, OpSweep: begin
+        if (removes6 && !unlink_empties && !unlink_is_head && !unlink_is_tail) begin
+          op_o.next_we   = 1'b1;
+          op_o.next_addr = (op6.kind == OpSweep) ? sweep_prev : op6.prev_slot;
+          op_o.next_data = unlink_next;
+          op_o.prev_we   = 1'b1;
+          op_o.prev_addr = unlink_next;
+          op_o.prev_data = (op6.kind == OpSweep) ? sweep_prev : op6.prev_slot;
+        end
+      end
+      default: ;
+    endcase
+
+    // Instrument rows at c8
+    op_o.top_we = op6.valid && (order_write6 || level_write6 || bitmap_write6);
+    op_o.dyn_we = op6.valid && ((op6.kind == OpDyn && !op6.to_auction) ||
+                                 (order_write6 || level_write6 || bitmap_write6));
+
+    // Progress
+    unique case (op6.kind)
+      OpHead, OpFill: begin
+        if (op6.kind == OpFill) begin
+          op_o.prog.remaining = agg_left6;
+          if (op6.action == ActFill) begin
+            op_o.prog.filled = prog6.filled + fill_quantity;
+          end
+          if (op6.stp_both) begin
+            op_o.prog.flags[FlagStpCancel] = 1'b1;
+          end
+        end
+      end
+      OpScan: begin
+        op_o.prog.scan_sum = scan_sum;
+        op_o.prog.filled   = scan_pending;
+        op_o.prog.count    = scan_count - 32'd1;
+        if (scan_by_order && op6.own && op6.agg.stp_mode != StpCancelResting) begin
+          op_o.prog.flags[FlagScanStop] = 1'b1;
+        end
+      end
+      OpWalk: begin
+        op_o.prog.count = prog6.count + 32'(op6.valid);
+      end
+      OpSweep: begin
+        if (!op6.find && op6.own) begin
+          op_o.prog.count = prog6.count + 32'd1;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+
+  logic unused_fields;
+  assign unused_fields  = ^{op6, ctx6};
+
+  assign order_write_o  = order_write6;
+  assign order_addr_o   = (op6.kind == OpPlace) ? agg_slot6 : op6.slot;
+  assign level_write_o  = level_write6;
+  assign bitmap_write_o = bitmap_write6;
+  assign result_valid_o = has_result6;
+  assign result_o       = result6;
+
+endmodule
