@@ -146,8 +146,36 @@ module crl_dispatch #(
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Slot phase
+  // --------------------------------------------------------------------------
+
+  // The matching core takes an issue only in the first cycle of its 4-cycle
+  // slot. The pick is made in the cycle before a slot, not at the previous
+  // one, so a message whose instrument is freed during the slot still makes
+  // the next slot. The phase is learned from the first accepted issue, and an
+  // accept off the grid only delays the next pick.
+  localparam int unsigned SlotCycles = 4;
+
+  logic [1:0] since_accept_q;
+  logic       phase_known_q;
+  logic       slot_next;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_accept_q <= '0;
+      phase_known_q  <= 1'b0;
+    end else if (issue_valid_o & issue_ready_i) begin
+      since_accept_q <= 2'd1;
+      phase_known_q  <= 1'b1;
+    end else begin
+      since_accept_q <= since_accept_q + 2'd1;
+    end
+  end
+
+  assign slot_next   = ~phase_known_q | (since_accept_q == 2'(SlotCycles - 1));
   assign output_free = ~issue_valid_o | issue_ready_i;
-  assign load        = pick_any & output_free;
+  assign load        = pick_any & output_free & slot_next;
 
   // --------------------------------------------------------------------------
   // Entry state
