@@ -18,6 +18,7 @@ package crl_book_model_pkg;
     int unsigned peak;
     int unsigned session;
     int unsigned group;
+    crl_stp_e    stp_mode;
     bit          post_only;
   } order_s;
 
@@ -40,13 +41,15 @@ package crl_book_model_pkg;
     int unsigned      price_step;
 
     order_s           orders[int unsigned];
-    int unsigned      levels[int unsigned]        [$];
-    int unsigned      sessions[int unsigned]      [$];
+    int unsigned      levels[int unsigned]           [$];
+    int unsigned      sessions[int unsigned]         [$];
     crl_trade_state_e state[int unsigned];
     bit               ref_valid[int unsigned];
     int unsigned      ref_tick[int unsigned];
+    int unsigned      last_price[int unsigned];
+    bit               book_changed[int unsigned];
     int unsigned      high_water;
-    int unsigned      free_ids                [$];
+    int unsigned      free_ids                   [$];
 
     function new(int unsigned orders_count, int unsigned ticks, int unsigned instruments,
                  int unsigned slot_bits, bit iceberg, bit price_band, bit stp, bit auction,
@@ -64,9 +67,11 @@ package crl_book_model_pkg;
       price_step      = step;
       high_water      = 0;
       for (int unsigned inst = 0; inst < instruments; inst++) begin
-        state[inst]     = StateClosed;
-        ref_valid[inst] = 1'b0;
-        ref_tick[inst]  = 0;
+        state[inst]        = StateClosed;
+        ref_valid[inst]    = 1'b0;
+        ref_tick[inst]     = 0;
+        last_price[inst]   = 0;
+        book_changed[inst] = 1'b0;
       end
     endfunction
 
@@ -178,7 +183,16 @@ package crl_book_model_pkg;
     // Matching of an aggressor, then its remainder
     // ------------------------------------------------------------------------
 
-    function void self_cancel_aggressor(order_s agg, int unsigned remaining,
+    // A modified order is on its session list and leaves it with its slot
+    function void end_aggressor(order_s agg, bit modify);
+      if (modify) begin
+        remove_from_session(slot_of(agg.id));
+        orders.delete(slot_of(agg.id));
+      end
+      release_slot(agg.id);
+    endfunction
+
+    function void self_cancel_aggressor(order_s agg, int unsigned remaining, bit modify,
                                         ref crl_result_t results[$]);
       crl_result_t result;
       result               = blank(agg.inst);
@@ -192,19 +206,17 @@ package crl_book_model_pkg;
       result.flags.last    = 1'b1;
       result.pool_op       = PoolFree;
       results.push_back(result);
-      release_slot(agg.id);
+      end_aggressor(agg, modify);
     endfunction
 
     function void match_and_rest(crl_book_msg_t msg, order_s agg, int unsigned quantity, bit market,
                                  bit immediate, bit modify, int unsigned limit, bit band_active,
                                  ref crl_result_t results[$]);
-      crl_stp_e    stp_mode;
       int unsigned remaining;
       bit          stopped_at_limit;
       int unsigned opp_tick;
       bit          opp_side;
 
-      stp_mode         = modify ? StpNone : crl_stp_e'(msg.stp_mode);
       remaining        = quantity;
       stopped_at_limit = 1'b0;
       opp_side         = !agg.side;
@@ -225,19 +237,16 @@ package crl_book_model_pkg;
         key  = level_key(agg.inst, opp_side, opp_tick);
         slot = levels[key][0];
 
-        // Self-trade prevention against the head order. The record on the
-        // resting order is never the last one. When a decrement uses up the
-        // aggressor, a self-trade cancel of the aggressor for the amount of
-        // that decrement follows it, so the aggressor gets a final report.
-        if (en_stp && stp_mode != StpNone && agg.group != 0 && orders[slot].group == agg.group) begin
+        // Self-trade prevention
+        if (en_stp && agg.stp_mode != StpNone && agg.group != 0 &&
+            orders[slot].group == agg.group) begin
           int unsigned leaves;
-          int unsigned offered;
-          leaves  = orders[slot].visible + orders[slot].hidden;
-          offered = remaining;
-          if (stp_mode == StpCancelAggressor) begin
-            self_cancel_aggressor(agg, remaining, results);
+          leaves = orders[slot].visible + orders[slot].hidden;
+          if (agg.stp_mode == StpCancelAggressor) begin
+            self_cancel_aggressor(agg, remaining, modify, results);
             return;
           end
+
           result                   = blank(agg.inst);
           result.reason            = RsnSelfTrade;
           result.order_id          = orders[slot].id;
@@ -245,34 +254,58 @@ package crl_book_model_pkg;
           result.price             = orders[slot].price;
           result.flags.side        = opp_side;
           result.flags.was_resting = 1'b1;
-          if (stp_mode == StpDecrement && remaining < leaves) begin
-            int unsigned left;
-            left                 = leaves - remaining;
-            orders[slot].visible = (orders[slot].visible < left) ? orders[slot].visible : left;
-            orders[slot].hidden  = left - orders[slot].visible;
-            result.kind          = ResReduce;
-            result.quantity      = remaining;
-            result.leaves        = left;
-            result.display       = orders[slot].visible;
-            remaining            = 0;
-          end else begin
-            result.kind     = ResCancel;
-            result.quantity = leaves;
-            result.display  = orders[slot].visible;
-            result.pool_op  = PoolUnlinkFree;
-            if (stp_mode == StpDecrement) remaining -= leaves;
-            void'(levels[key].pop_front());
-            remove_from_session(slot);
-            release_slot(orders[slot].id);
-            orders.delete(slot);
+          book_changed[agg.inst]   = 1'b1;
+
+          // Decrement reports the reduction to both sides in one record
+          if (agg.stp_mode == StpDecrement) begin
+            int unsigned reduction;
+            reduction = (remaining < leaves) ? remaining : leaves;
+            remaining -= reduction;
+            result.quantity         = reduction;
+            result.leaves           = leaves - reduction;
+            result.contra_id        = agg.id;
+            result.contra_session   = agg.session;
+            result.contra_leaves    = remaining;
+            result.flags.stp_contra = 1'b1;
+            result.flags.last       = remaining == 0;
+            result.free_contra      = remaining == 0;
+            // The hidden part goes first, so the order keeps its display and
+            // its place, and a decrement never refills
+            if (reduction < leaves) begin
+              orders[slot].visible = (orders[slot].visible < leaves - reduction) ?
+                  orders[slot].visible : leaves - reduction;
+              orders[slot].hidden = leaves - reduction - orders[slot].visible;
+              result.kind = ResReduce;
+              result.display = orders[slot].visible;
+            end else begin
+              result.kind    = ResCancel;
+              result.display = orders[slot].visible;
+              result.pool_op = PoolUnlinkFree;
+              void'(levels[key].pop_front());
+              remove_from_session(slot);
+              release_slot(orders[slot].id);
+              orders.delete(slot);
+            end
+            results.push_back(result);
+            if (remaining == 0) begin
+              end_aggressor(agg, modify);
+              return;
+            end
+            continue;
           end
+
+          // Cancel resting, or cancel both
+          result.kind     = ResCancel;
+          result.quantity = leaves;
+          result.display  = orders[slot].visible;
+          result.pool_op  = PoolUnlinkFree;
+          void'(levels[key].pop_front());
+          remove_from_session(slot);
+          release_slot(orders[slot].id);
+          orders.delete(slot);
           results.push_back(result);
-          if (remaining == 0) begin
-            self_cancel_aggressor(agg, offered, results);
-            return;
-          end
-          if (stp_mode == StpCancelBoth) begin
-            self_cancel_aggressor(agg, remaining, results);
+          if (agg.stp_mode == StpCancelBoth) begin
+            self_cancel_aggressor(agg, remaining, modify, results);
             return;
           end
           continue;
@@ -312,6 +345,8 @@ package crl_book_model_pkg;
         result.pool_op              = done ? PoolUnlinkFree : PoolNone;
         result.free_contra          = remaining == 0;
         results.push_back(result);
+        last_price[agg.inst]   = orders[slot].price;
+        book_changed[agg.inst] = 1'b1;
 
         if (done) begin
           void'(levels[key].pop_front());
@@ -319,13 +354,7 @@ package crl_book_model_pkg;
           release_slot(orders[slot].id);
           orders.delete(slot);
         end
-        if (remaining == 0) begin
-          if (modify) begin
-            remove_from_session(slot_of(agg.id));
-            orders.delete(slot_of(agg.id));
-          end
-          release_slot(agg.id);
-        end
+        if (remaining == 0) end_aggressor(agg, modify);
       end
 
       if (remaining == 0) return;
@@ -356,17 +385,18 @@ package crl_book_model_pkg;
         orders[slot] = agg;
         levels[level_key(agg.inst, agg.side, limit)].push_back(slot);
         if (!modify) sessions[agg.session].push_back(slot);
+        book_changed[agg.inst] = 1'b1;
 
-        result               = blank(agg.inst);
-        result.kind          = ResPlace;
-        result.order_id      = agg.id;
-        result.order_session = agg.session;
-        result.price         = agg.price;
-        result.leaves        = remaining;
-        result.display       = agg.visible;
-        result.flags.side    = agg.side;
-        result.flags.last    = 1'b1;
-        result.pool_op       = modify ? PoolNone : PoolLink;
+        result                 = blank(agg.inst);
+        result.kind            = ResPlace;
+        result.order_id        = agg.id;
+        result.order_session   = agg.session;
+        result.price           = agg.price;
+        result.leaves          = remaining;
+        result.display         = agg.visible;
+        result.flags.side      = agg.side;
+        result.flags.last      = 1'b1;
+        result.pool_op         = modify ? PoolNone : PoolLink;
         results.push_back(result);
       end
     endfunction
@@ -468,6 +498,7 @@ package crl_book_model_pkg;
       agg.peak      = (en_iceberg && msg.ord_type == OrdIceberg) ? msg.aux_qty : 0;
       agg.session   = msg.session;
       agg.group     = msg.stp_group;
+      agg.stp_mode  = crl_stp_e'(msg.stp_mode);
       agg.post_only = msg.post_only;
 
       if (st == StateContinuous && (msg.tif == TifFok || msg.ord_type == OrdMinQty)) begin
@@ -546,24 +577,27 @@ package crl_book_model_pkg;
       return result;
     endfunction
 
+    // Slot in range, in use, same instrument, generation and session
+    function bit named_matches(crl_book_msg_t msg);
+      int unsigned slot;
+      slot = slot_of(msg.order_id);
+      if (slot >= num_orders || !orders.exists(slot)) return 1'b0;
+      return orders[slot].inst == msg.instrument && orders[slot].id == msg.order_id &&
+          orders[slot].session == msg.session;
+    endfunction
+
     function void process_named(crl_book_msg_t msg, ref crl_result_t results[$]);
       int unsigned slot;
-      crl_reason_e reason;
       crl_result_t result;
       order_s      target;
       int unsigned leaves;
 
-      slot   = slot_of(msg.order_id);
-      reason = RsnNone;
-      // An order of another instrument is unknown to this one
-      if (slot >= num_orders || !orders.exists(slot)) reason = RsnUnknownOrder;
-      else if (orders[slot].inst != msg.instrument) reason = RsnUnknownOrder;
-      else if (gen_of(orders[slot].id) != gen_of(msg.order_id)) reason = RsnUnknownOrder;
-      else if (orders[slot].session != msg.session) reason = RsnUnknownOrder;
-      if (reason != RsnNone) begin
-        results.push_back(reject(msg, reason, 1'b0));
+      // Every failed check gives the one reason and no field of the row
+      if (!named_matches(msg)) begin
+        results.push_back(reject(msg, RsnUnknownOrder, 1'b0));
         return;
       end
+      slot                     = slot_of(msg.order_id);
 
       target                   = orders[slot];
       leaves                   = target.visible + target.hidden;
@@ -587,6 +621,7 @@ package crl_book_model_pkg;
         remove_from_session(slot);
         release_slot(target.id);
         orders.delete(slot);
+        book_changed[msg.instrument] = 1'b1;
         return;
       end
 
@@ -607,6 +642,7 @@ package crl_book_model_pkg;
         result.display       = new_visible;
         result.flags.last    = 1'b1;
         results.push_back(result);
+        book_changed[msg.instrument] = 1'b1;
         return;
       end
 
@@ -633,6 +669,7 @@ package crl_book_model_pkg;
         result.display  = target.visible;
         results.push_back(result);
         remove_from_level(slot);
+        book_changed[msg.instrument] = 1'b1;
 
         target.price = msg.price;
         match_and_rest(msg, target, msg.quantity, 1'b0, 1'b0, 1'b1, msg.tick, band_active, results);
@@ -643,87 +680,68 @@ package crl_book_model_pkg;
       return (msg.aux_qty[7:0] != 0) ? crl_reason_e'(msg.aux_qty[7:0]) : RsnMassCancel;
     endfunction
 
-    // Buys then sells, ticks upward, each level in queue order
-    function void process_mass_instrument(crl_book_msg_t msg, ref crl_result_t results[$]);
-      int unsigned count;
+    function crl_result_t mass_cancel_one(crl_book_msg_t msg, int unsigned slot);
       crl_result_t result;
-      count = 0;
-      for (int side = 0; side < 2; side++) begin
-        for (int unsigned tick = 0; tick < num_ticks; tick++) begin
-          int unsigned key;
-          int unsigned queue[$];
-          key = level_key(msg.instrument, side, tick);
-          if (level_empty(key)) continue;
-          queue = levels[key];
-          foreach (queue[index]) begin
-            int unsigned slot;
-            order_s      target;
-            slot   = queue[index];
-            target = orders[slot];
-            if (msg.quantity[0] || target.session == msg.session) begin
-              result                   = blank(target.inst);
-              result.kind              = ResCancel;
-              result.reason            = mass_reason(msg);
-              result.order_id          = target.id;
-              result.order_session     = target.session;
-              result.price             = target.price;
-              result.quantity          = target.visible + target.hidden;
-              result.display           = target.visible;
-              result.flags.side        = target.side;
-              result.flags.was_resting = 1'b1;
-              result.pool_op           = PoolUnlinkFree;
-              results.push_back(result);
-              remove_from_level(slot);
-              remove_from_session(slot);
-              release_slot(target.id);
-              orders.delete(slot);
-              count++;
-            end
+      order_s      target;
+      target                   = orders[slot];
+      result                   = blank(target.inst);
+      result.kind              = ResCancel;
+      result.reason            = mass_reason(msg);
+      result.order_id          = target.id;
+      result.order_session     = target.session;
+      result.price             = target.price;
+      result.quantity          = target.visible + target.hidden;
+      result.display           = target.visible;
+      result.flags.side        = target.side;
+      result.flags.was_resting = 1'b1;
+      result.pool_op           = PoolUnlinkFree;
+      remove_from_level(slot);
+      remove_from_session(slot);
+      release_slot(target.id);
+      orders.delete(slot);
+      book_changed[target.inst] = 1'b1;
+      return result;
+    endfunction
+
+    function crl_result_t mass_done(crl_book_msg_t msg, int unsigned count);
+      crl_result_t result;
+      result               = blank(msg.instrument);
+      result.kind          = ResMassDone;
+      result.order_session = msg.session;
+      result.quantity      = count;
+      result.flags.last    = 1'b1;
+      return result;
+    endfunction
+
+    // Every session on one instrument: buys then sells, ticks upward, each
+    // level in queue order. One session on one instrument: its session list
+    // in link order.
+    function void process_mass_instrument(crl_book_msg_t msg, ref crl_result_t results[$]);
+      int unsigned targets[$];
+      if (msg.quantity[0]) begin
+        for (int side = 0; side < 2; side++) begin
+          for (int unsigned tick = 0; tick < num_ticks; tick++) begin
+            int unsigned key;
+            key = level_key(msg.instrument, side, tick);
+            if (!level_empty(key)) targets = {targets, levels[key]};
+          end
+        end
+      end else if (sessions.exists(msg.session)) begin
+        foreach (sessions[msg.session][index]) begin
+          if (orders[sessions[msg.session][index]].inst == msg.instrument) begin
+            targets.push_back(sessions[msg.session][index]);
           end
         end
       end
-      result               = blank(msg.instrument);
-      result.kind          = ResMassDone;
-      result.order_session = msg.session;
-      result.quantity      = count;
-      result.flags.last    = 1'b1;
-      results.push_back(result);
+      foreach (targets[index]) results.push_back(mass_cancel_one(msg, targets[index]));
+      results.push_back(mass_done(msg, targets.size()));
     endfunction
 
     function void process_mass(crl_book_msg_t msg, ref crl_result_t results[$]);
-      int unsigned count;
-      crl_result_t result;
-      count = 0;
-      if (sessions.exists(msg.session)) begin
-        while (sessions[msg.session].size() != 0) begin
-          int unsigned slot;
-          order_s      target;
-          slot                     = sessions[msg.session].pop_front();
-          target                   = orders[slot];
-          result                   = blank(target.inst);
-          result.kind              = ResCancel;
-          result.reason            = mass_reason(msg);
-          result.order_id          = target.id;
-          result.order_session     = target.session;
-          result.price             = target.price;
-          result.quantity          = target.visible + target.hidden;
-          result.display           = target.visible;
-          result.flags.side        = target.side;
-          result.flags.was_resting = 1'b1;
-          result.pool_op           = PoolUnlinkFree;
-          results.push_back(result);
-          remove_from_level(slot);
-          release_slot(target.id);
-          orders.delete(slot);
-          count++;
-        end
-      end
-      result               = blank(msg.instrument);
-      result.kind          = ResMassDone;
-      result.order_session = msg.session;
-      result.quantity      = count;
-      result.flags.last    = 1'b1;
-      results.push_back(result);
+      int unsigned targets[$];
+      if (sessions.exists(msg.session)) targets = sessions[msg.session];
+      foreach (targets[index]) results.push_back(mass_cancel_one(msg, targets[index]));
+      results.push_back(mass_done(msg, targets.size()));
     endfunction
 
     // ------------------------------------------------------------------------
@@ -915,6 +933,8 @@ package crl_book_model_pkg;
         result.pool_op        = (buy_left == 0) ? PoolUnlinkFree : PoolNone;
         result.free_contra    = sell_left == 0;
         results.push_back(result);
+        last_price[inst]   = price_base + tick * price_step;
+        book_changed[inst] = 1'b1;
         if (buy_left == 0) leave_book(buy);
         if (sell_left == 0) leave_book(sell);
       end
@@ -944,6 +964,123 @@ package crl_book_model_pkg;
       count = 0;
       foreach (orders[slot]) if (orders[slot].inst == inst) count++;
       return count;
+    endfunction
+
+  endclass
+
+  // ==========================================================================
+  // Message builders
+  // ==========================================================================
+
+  class crl_book_messages;
+
+    bit          stp_random;
+    int unsigned band_instrument;
+    int unsigned band_width;
+    int unsigned price_base;
+    int unsigned price_step;
+
+    function new(int unsigned base, int unsigned step);
+      stp_random      = 1'b1;
+      band_instrument = 2;
+      band_width      = 5;
+      price_base      = base;
+      price_step      = step;
+    endfunction
+
+    function int unsigned band_of(int unsigned inst);
+      return (inst == band_instrument) ? band_width : 0;
+    endfunction
+
+    function int unsigned price_of(int unsigned tick);
+      return price_base + tick * price_step;
+    endfunction
+
+    function crl_book_msg_t new_order(
+        int unsigned inst, int unsigned session, bit side, int unsigned tick, int unsigned quantity,
+        crl_ord_type_e ord_type, crl_tif_e tif, bit post_only, int unsigned aux);
+      crl_book_msg_t msg;
+      msg            = '0;
+      msg.kind       = BkNew;
+      msg.instrument = InstW'(inst);
+      msg.session    = SessionW'(session);
+      msg.stp_group  = GroupW'(session / 2 + 1);
+      msg.stp_mode   = (stp_random && $urandom_range(1)) ? crl_stp_e'($urandom_range(4)) : StpNone;
+      msg.side       = crl_side_e'(side);
+      msg.ord_type   = ord_type;
+      msg.tif        = tif;
+      msg.post_only  = post_only;
+      msg.tick       = (ord_type == OrdMarket) ? '0 : TickW'(tick);
+      msg.price      = (ord_type == OrdMarket) ? '0 : price_of(tick);
+      msg.quantity   = quantity;
+      msg.aux_qty    = aux;
+      msg.band_ticks = TickW'(band_of(inst));
+      return msg;
+    endfunction
+
+    function crl_book_msg_t named(crl_book_kind_e kind, int unsigned inst, int unsigned session,
+                                  int unsigned id, int unsigned tick, int unsigned quantity);
+      crl_book_msg_t msg;
+      msg            = '0;
+      msg.kind       = kind;
+      msg.instrument = InstW'(inst);
+      msg.session    = SessionW'(session);
+      msg.order_id   = id;
+      msg.tick       = TickW'(tick);
+      msg.price      = price_of(tick);
+      msg.quantity   = quantity;
+      msg.band_ticks = TickW'(band_of(inst));
+      return msg;
+    endfunction
+
+    function crl_book_msg_t state_msg(int unsigned inst, crl_trade_state_e state);
+      crl_book_msg_t msg;
+      msg            = '0;
+      msg.kind       = BkState;
+      msg.instrument = InstW'(inst);
+      msg.state      = state;
+      return msg;
+    endfunction
+
+    function crl_book_msg_t indicative_msg(int unsigned inst);
+      crl_book_msg_t msg;
+      msg            = '0;
+      msg.kind       = BkIndicative;
+      msg.instrument = InstW'(inst);
+      return msg;
+    endfunction
+
+    function crl_book_msg_t ref_msg(int unsigned inst, int unsigned tick);
+      crl_book_msg_t msg;
+      msg            = '0;
+      msg.kind       = BkRefPrice;
+      msg.instrument = InstW'(inst);
+      msg.tick       = TickW'(tick);
+      msg.price      = price_of(tick);
+      return msg;
+    endfunction
+
+    function crl_book_msg_t mass_msg(int unsigned session, bit disconnect);
+      crl_book_msg_t msg;
+      msg         = '0;
+      msg.kind    = BkMassSession;
+      msg.barrier = 1'b1;
+      msg.session = SessionW'(session);
+      msg.aux_qty = QtyW'(disconnect ? RsnDisconnect : RsnMassCancel);
+      return msg;
+    endfunction
+
+    function crl_book_msg_t mass_inst_msg(int unsigned inst, int unsigned session,
+                                          bit all_sessions);
+      crl_book_msg_t msg;
+      msg            = '0;
+      msg.kind       = BkMassInstrument;
+      msg.barrier    = 1'b1;
+      msg.instrument = InstW'(inst);
+      msg.session    = SessionW'(session);
+      msg.quantity   = QtyW'(all_sessions);
+      msg.aux_qty    = QtyW'(RsnMassCancel);
+      return msg;
     endfunction
 
   endclass

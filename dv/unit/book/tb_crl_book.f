@@ -8,3 +8,4 @@ dv/unit/book/crl_book_model_pkg.sv
 dv/unit/book/tb_crl_book.sv
 dv/unit/book/tb_crl_book_default.sv
 dv/unit/book/tb_crl_book_lean.sv
+dv/unit/book/tb_crl_book_large.sv

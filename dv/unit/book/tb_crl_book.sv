@@ -11,12 +11,15 @@ module tb_crl_book #(
   import crl_book_model_pkg::*;
 
   localparam int unsigned IdSlotBits = id_slot_w(Cfg);
-  localparam int unsigned WindowSize = 4;
+  localparam int unsigned WindowSize = Cfg.MaxInFlight;
   localparam int unsigned SettleCycles = 12;
   localparam int unsigned WatchdogIdle = 20_000;
   localparam int unsigned PriceBase = 1000;
   localparam int unsigned PriceStep = 5;
   localparam int unsigned MaxResultsPark = 2;
+  localparam int unsigned RetireDepth = 8;
+  localparam int unsigned HeadRoom = MaxResultsPark + RetireDepth;
+  localparam int unsigned HeadMargin = 4;
   localparam int unsigned InitCycles = init_walk_cycles(Cfg);
 
   logic        clk = 1'b0;
@@ -30,6 +33,7 @@ module tb_crl_book #(
   int unsigned checked_results = 0;
   int unsigned stall_percent = 10;
   int unsigned retire_delay_percent = 30;
+  int unsigned tick_span = 12;
 
   always #1 clk = ~clk;
 
@@ -39,6 +43,18 @@ module tb_crl_book #(
     @(posedge clk);
     @(negedge clk);
   endtask
+
+  // No write and no result may leave the book units while they are in reset.
+  // The first edge is skipped, because reset is low from time zero and the
+  // flops only take it at that edge in simulation.
+  always @(posedge clk) begin
+    if (!rst_n && cycle != 0 && (dyn_write || result_valid || finish_valid || (order_req && order_we) ||
+                   (level_req && level_we) || bitmap_write || (next_req && next_we) ||
+                   (prev_req && prev_we))) begin
+      $error("write or result from the book units during reset at cycle %0d", cycle);
+      errors++;
+    end
+  end
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -88,10 +104,12 @@ module tb_crl_book #(
   logic             [    SessionW-1:0]            session_head_index;
   logic                                           session_head_valid;
   logic             [       SlotW-1:0]            session_head;
+  logic             [       InstW-1:0]            session_head_instrument;
   logic                                           session_next_read;
   logic             [       SlotW-1:0]            session_next_index;
   logic                                           session_next_valid;
   logic             [       SlotW-1:0]            session_next;
+  logic             [       InstW-1:0]            session_next_instrument;
 
   logic                                           level_req;
   logic                                           level_we;
@@ -105,12 +123,16 @@ module tb_crl_book #(
   logic                                           bitmap_write;
   logic             [         InstW:0]            bitmap_write_row;
   logic             [Cfg.NumTicks-1:0]            bitmap_write_data;
-  logic                                           ffs_request;
-  logic                                           ffs_highest;
-  logic             [Cfg.NumTicks-1:0]            ffs_bits;
-  logic                                           ffs_valid;
-  logic                                           ffs_found;
-  logic             [       TickW-1:0]            ffs_index;
+  logic                                           ffs_low_request;
+  logic             [Cfg.NumTicks-1:0]            ffs_low_bits;
+  logic                                           ffs_low_valid;
+  logic                                           ffs_low_found;
+  logic             [       TickW-1:0]            ffs_low_index;
+  logic                                           ffs_high_request;
+  logic             [Cfg.NumTicks-1:0]            ffs_high_bits;
+  logic                                           ffs_high_valid;
+  logic                                           ffs_high_found;
+  logic             [       TickW-1:0]            ffs_high_index;
 
   logic                                           auction_request;
   logic                                           auction_totals;
@@ -136,113 +158,121 @@ module tb_crl_book #(
   crl_match #(
       .Cfg(Cfg)
   ) u_match (
-      .clk_i               (clk),
-      .rst_ni              (rst_n),
-      .issue_valid_i       (issue_valid),
-      .issue_ready_o       (issue_ready),
-      .issue_i             (issue),
-      .finish_valid_o      (finish_valid),
-      .finish_o            (finish),
-      .book_idle_o         (book_idle),
-      .rob_head_i          (rob_head),
-      .result_valid_o      (result_valid),
-      .result_o            (result),
-      .result_stall_i      (result_stall),
-      .dyn_read_o          (dyn_read),
-      .dyn_read_index_o    (dyn_read_index),
-      .dyn_read_data_i     (dyn_read_data),
-      .dyn_write_o         (dyn_write),
-      .dyn_write_index_o   (dyn_write_index),
-      .dyn_write_data_o    (dyn_write_data),
-      .order_req_o         (order_req),
-      .order_we_o          (order_we),
-      .order_addr_o        (order_addr),
-      .order_wdata_o       (order_wdata),
-      .order_rdata_i       (order_rdata),
-      .next_req_o          (next_req),
-      .next_we_o           (next_we),
-      .next_addr_o         (next_addr),
-      .next_wdata_o        (next_wdata),
-      .next_rdata_i        (next_rdata),
-      .prev_req_o          (prev_req),
-      .prev_we_o           (prev_we),
-      .prev_addr_o         (prev_addr),
-      .prev_wdata_o        (prev_wdata),
-      .prev_rdata_i        (prev_rdata),
-      .session_head_read_o (session_head_read),
-      .session_head_index_o(session_head_index),
-      .session_head_valid_i(session_head_valid),
-      .session_head_i      (session_head),
-      .session_next_read_o (session_next_read),
-      .session_next_index_o(session_next_index),
-      .session_next_valid_i(session_next_valid),
-      .session_next_i      (session_next),
-      .level_req_o         (level_req),
-      .level_we_o          (level_we),
-      .level_row_o         (level_row),
-      .level_tick_o        (level_tick),
-      .level_wdata_o       (level_wdata),
-      .level_rdata_i       (level_rdata),
-      .bitmap_read_o       (bitmap_read),
-      .bitmap_read_row_o   (bitmap_read_row),
-      .bitmap_read_data_i  (bitmap_read_data),
-      .bitmap_write_o      (bitmap_write),
-      .bitmap_write_row_o  (bitmap_write_row),
-      .bitmap_write_data_o (bitmap_write_data),
-      .ffs_valid_o         (ffs_request),
-      .ffs_highest_o       (ffs_highest),
-      .ffs_bits_o          (ffs_bits),
-      .ffs_valid_i         (ffs_valid),
-      .ffs_found_i         (ffs_found),
-      .ffs_index_i         (ffs_index),
-      .auction_valid_o     (auction_request),
-      .auction_totals_o    (auction_totals),
-      .auction_ctx_o       (auction_ctx_out),
-      .auction_ref_tick_o  (auction_ref_tick),
-      .auction_tick_valid_o(auction_tick_valid),
-      .auction_tick_o      (auction_tick),
-      .auction_buy_qty_o   (auction_buy_qty),
-      .auction_sell_qty_o  (auction_sell_qty),
-      .auction_valid_i     (auction_valid),
-      .auction_ctx_i       (auction_ctx_in),
-      .events_o            (match_events)
+      .clk_i                    (clk),
+      .rst_ni                   (rst_n),
+      .issue_valid_i            (issue_valid),
+      .issue_ready_o            (issue_ready),
+      .issue_i                  (issue),
+      .finish_valid_o           (finish_valid),
+      .finish_o                 (finish),
+      .book_idle_o              (book_idle),
+      .rob_head_i               (rob_head),
+      .result_valid_o           (result_valid),
+      .result_o                 (result),
+      .result_stall_i           (result_stall),
+      .dyn_read_o               (dyn_read),
+      .dyn_read_index_o         (dyn_read_index),
+      .dyn_read_data_i          (dyn_read_data),
+      .dyn_write_o              (dyn_write),
+      .dyn_write_index_o        (dyn_write_index),
+      .dyn_write_data_o         (dyn_write_data),
+      .order_req_o              (order_req),
+      .order_we_o               (order_we),
+      .order_addr_o             (order_addr),
+      .order_wdata_o            (order_wdata),
+      .order_rdata_i            (order_rdata),
+      .next_req_o               (next_req),
+      .next_we_o                (next_we),
+      .next_addr_o              (next_addr),
+      .next_wdata_o             (next_wdata),
+      .next_rdata_i             (next_rdata),
+      .prev_req_o               (prev_req),
+      .prev_we_o                (prev_we),
+      .prev_addr_o              (prev_addr),
+      .prev_wdata_o             (prev_wdata),
+      .prev_rdata_i             (prev_rdata),
+      .session_head_read_o      (session_head_read),
+      .session_head_index_o     (session_head_index),
+      .session_head_valid_i     (session_head_valid),
+      .session_head_i           (session_head),
+      .session_head_instrument_i(session_head_instrument),
+      .session_next_read_o      (session_next_read),
+      .session_next_index_o     (session_next_index),
+      .session_next_valid_i     (session_next_valid),
+      .session_next_i           (session_next),
+      .session_next_instrument_i(session_next_instrument),
+      .level_req_o              (level_req),
+      .level_we_o               (level_we),
+      .level_row_o              (level_row),
+      .level_tick_o             (level_tick),
+      .level_wdata_o            (level_wdata),
+      .level_rdata_i            (level_rdata),
+      .bitmap_read_o            (bitmap_read),
+      .bitmap_read_row_o        (bitmap_read_row),
+      .bitmap_read_data_i       (bitmap_read_data),
+      .bitmap_write_o           (bitmap_write),
+      .bitmap_write_row_o       (bitmap_write_row),
+      .bitmap_write_data_o      (bitmap_write_data),
+      .ffs_low_valid_o          (ffs_low_request),
+      .ffs_low_bits_o           (ffs_low_bits),
+      .ffs_low_valid_i          (ffs_low_valid),
+      .ffs_low_found_i          (ffs_low_found),
+      .ffs_low_index_i          (ffs_low_index),
+      .ffs_high_valid_o         (ffs_high_request),
+      .ffs_high_bits_o          (ffs_high_bits),
+      .ffs_high_valid_i         (ffs_high_valid),
+      .ffs_high_found_i         (ffs_high_found),
+      .ffs_high_index_i         (ffs_high_index),
+      .auction_valid_o          (auction_request),
+      .auction_totals_o         (auction_totals),
+      .auction_ctx_o            (auction_ctx_out),
+      .auction_ref_tick_o       (auction_ref_tick),
+      .auction_tick_valid_o     (auction_tick_valid),
+      .auction_tick_o           (auction_tick),
+      .auction_buy_qty_o        (auction_buy_qty),
+      .auction_sell_qty_o       (auction_sell_qty),
+      .auction_valid_i          (auction_valid),
+      .auction_ctx_i            (auction_ctx_in),
+      .events_o                 (match_events)
   );
 
   crl_order_pool #(
       .Cfg(Cfg)
   ) u_order_pool (
-      .clk_i               (clk),
-      .rst_ni              (rst_n),
-      .init_done_o         (pool_init_done),
-      .alloc_valid_o       (alloc_valid),
-      .alloc_id_o          (alloc_id),
-      .alloc_pop_i         (alloc_pop),
-      .order_req_i         (order_req),
-      .order_we_i          (order_we),
-      .order_addr_i        (order_addr),
-      .order_wdata_i       (order_wdata),
-      .order_rdata_o       (order_rdata),
-      .next_req_i          (next_req),
-      .next_we_i           (next_we),
-      .next_addr_i         (next_addr),
-      .next_wdata_i        (next_wdata),
-      .next_rdata_o        (next_rdata),
-      .prev_req_i          (prev_req),
-      .prev_we_i           (prev_we),
-      .prev_addr_i         (prev_addr),
-      .prev_wdata_i        (prev_wdata),
-      .prev_rdata_o        (prev_rdata),
-      .session_head_read_i (session_head_read),
-      .session_head_index_i(session_head_index),
-      .session_head_valid_o(session_head_valid),
-      .session_head_o      (session_head),
-      .session_next_read_i (session_next_read),
-      .session_next_index_i(session_next_index),
-      .session_next_valid_o(session_next_valid),
-      .session_next_o      (session_next),
-      .retire_valid_i      (retire_valid),
-      .retire_ready_o      (retire_ready),
-      .retire_i            (retire)
+      .clk_i                    (clk),
+      .rst_ni                   (rst_n),
+      .init_done_o              (pool_init_done),
+      .alloc_valid_o            (alloc_valid),
+      .alloc_id_o               (alloc_id),
+      .alloc_pop_i              (alloc_pop),
+      .order_req_i              (order_req),
+      .order_we_i               (order_we),
+      .order_addr_i             (order_addr),
+      .order_wdata_i            (order_wdata),
+      .order_rdata_o            (order_rdata),
+      .next_req_i               (next_req),
+      .next_we_i                (next_we),
+      .next_addr_i              (next_addr),
+      .next_wdata_i             (next_wdata),
+      .next_rdata_o             (next_rdata),
+      .prev_req_i               (prev_req),
+      .prev_we_i                (prev_we),
+      .prev_addr_i              (prev_addr),
+      .prev_wdata_i             (prev_wdata),
+      .prev_rdata_o             (prev_rdata),
+      .session_head_read_i      (session_head_read),
+      .session_head_index_i     (session_head_index),
+      .session_head_valid_o     (session_head_valid),
+      .session_head_o           (session_head),
+      .session_head_instrument_o(session_head_instrument),
+      .session_next_read_i      (session_next_read),
+      .session_next_index_i     (session_next_index),
+      .session_next_valid_o     (session_next_valid),
+      .session_next_o           (session_next),
+      .session_next_instrument_o(session_next_instrument),
+      .retire_valid_i           (retire_valid),
+      .retire_ready_o           (retire_ready),
+      .retire_i                 (retire)
   );
 
   crl_ladder #(
@@ -263,12 +293,16 @@ module tb_crl_book #(
       .bitmap_write_i     (bitmap_write),
       .bitmap_write_row_i (bitmap_write_row),
       .bitmap_write_data_i(bitmap_write_data),
-      .ffs_valid_i        (ffs_request),
-      .ffs_highest_i      (ffs_highest),
-      .ffs_bits_i         (ffs_bits),
-      .ffs_valid_o        (ffs_valid),
-      .ffs_found_o        (ffs_found),
-      .ffs_index_o        (ffs_index)
+      .ffs_low_valid_i    (ffs_low_request),
+      .ffs_low_bits_i     (ffs_low_bits),
+      .ffs_low_valid_o    (ffs_low_valid),
+      .ffs_low_found_o    (ffs_low_found),
+      .ffs_low_index_o    (ffs_low_index),
+      .ffs_high_valid_i   (ffs_high_request),
+      .ffs_high_bits_i    (ffs_high_bits),
+      .ffs_high_valid_o   (ffs_high_valid),
+      .ffs_high_found_o   (ffs_high_found),
+      .ffs_high_index_o   (ffs_high_index)
   );
 
   crl_auction #(
@@ -296,43 +330,65 @@ module tb_crl_book #(
 
   always @(posedge clk) begin
     if (dyn_read) dyn_read_data <= dyn_table[dyn_read_index];
-    if (dyn_write) dyn_table[dyn_write_index] <= dyn_write_data;
+    if (rst_n && dyn_write) dyn_table[dyn_write_index] <= dyn_write_data;
   end
 
   // --------------------------------------------------------------------------
-  // Reorder window, dispatcher and retire model
+  // Reorder window, dispatcher and retire path
   // --------------------------------------------------------------------------
 
   typedef struct {
     crl_book_msg_t msg;
     bit            front_done;
     bit            issued;
+    bit            ever_issued;
+    bit            issued_as_head;
     bit            finished;
     bit            parked;
+    int unsigned   drained;
+    int unsigned   late_wait;
     crl_ctx_t      ctx;
     crl_result_t   got[$];
     crl_result_t   expected[$];
   } entry_t;
 
-  entry_t                     window            [$];
+  entry_t                     window               [$];
   crl_book_model              model;
-  crl_result_t                last_expected     [$];
+  crl_result_t                last_expected        [$];
   logic            [RobW-1:0] next_rob = '0;
+  int unsigned                last_id = 0;
   longint unsigned            next_gseq = 1;
   int unsigned                released = 0;
   int unsigned                retired = 0;
-  longint                     result_cycles     [$];
+  longint                     result_cycles        [$];
   int unsigned                fills_seen = 0;
   int unsigned                parks_seen = 0;
+  int unsigned                resumes_seen = 0;
   int unsigned                auction_parks = 0;
   int unsigned                refills_seen = 0;
-  int unsigned                reasons_seen      [int unsigned];
+  int unsigned                reasons_seen         [int unsigned];
+  int unsigned                max_in_flight = 0;
+  int unsigned                max_head_backlog = 0;
+  bit                         retire_hold = 1'b0;
 
   function automatic int find_entry(logic [RobW-1:0] rob);
     foreach (window[index]) begin
       if (window[index].msg.rob_index == rob) return index;
     end
     return -1;
+  endfunction
+
+  // Records of the head not yet taken by the retire path
+  function automatic int unsigned head_backlog();
+    if (window.size() == 0) return 0;
+    return window[0].got.size() - window[0].drained;
+  endfunction
+
+  function automatic int unsigned issued_count();
+    int unsigned count;
+    count = 0;
+    foreach (window[index]) if (window[index].issued) count++;
+    return count;
   endfunction
 
   assign rob_head = (window.size() != 0) ? window[0].msg.rob_index : next_rob;
@@ -349,6 +405,9 @@ module tb_crl_book #(
       if (index < 0) begin
         $error("result for rob %0d with no entry", result.rob_index);
         errors++;
+      end else if (!window[index].ever_issued) begin
+        $error("result for rob %0d before its message issued", result.rob_index);
+        errors++;
       end else begin
         window[index].got.push_back(result.result);
         if (index != 0 && window[index].got.size() > MaxResultsPark) begin
@@ -356,7 +415,16 @@ module tb_crl_book #(
                  window[index].got.size());
           errors++;
         end
+        if (index == 0 && head_backlog() > HeadRoom) begin
+          $error("rob %0d: head record %0d has no place on the retire path", result.rob_index,
+                 window[index].got.size());
+          errors++;
+        end
+        if ($test$plusargs("trace")) begin
+          $display("[%0d] rob %0d got %s", cycle, result.rob_index, show(result.result));
+        end
       end
+      if (head_backlog() > max_head_backlog) max_head_backlog = head_backlog();
       result_cycles.push_back(cycle);
       if (result.result.kind == ResFill) fills_seen++;
       if (result.result.flags.refill) refills_seen++;
@@ -372,7 +440,14 @@ module tb_crl_book #(
       if (index < 0) begin
         $error("finish for rob %0d with no entry", finish.rob_index);
         errors++;
+      end else if (!window[index].issued) begin
+        $error("finish for rob %0d, which is not issued", finish.rob_index);
+        errors++;
       end else if (finish.park) begin
+        if (window[index].issued_as_head) begin
+          $error("rob %0d parks, but it was issued as the head", finish.rob_index);
+          errors++;
+        end
         parks_seen++;
         if (window[index].msg.kind inside {BkState, BkIndicative}) auction_parks++;
         window[index].parked = 1'b1;
@@ -380,11 +455,14 @@ module tb_crl_book #(
         window[index].ctx    = finish.ctx;
       end else begin
         window[index].finished = 1'b1;
+        window[index].issued   = 1'b0;
       end
     end
+    if (issued_count() > max_in_flight) max_in_flight = issued_count();
   end
 
-  // Issue: a parked head first, then the oldest eligible message
+  // Issue: a parked head first, then the oldest eligible message. A barrier
+  // waits to be the head with the book idle and holds everything younger.
   function automatic int pick_issue();
     if (window.size() == 0) return -1;
     if (window[0].parked) return 0;
@@ -422,7 +500,10 @@ module tb_crl_book #(
   // Issue driver
   always @(negedge clk) begin
     if (rst_n && pool_init_done && ladder_init_done) begin
-      result_stall <= ($urandom_range(99) < stall_percent);
+      // The head may issue only while four places are free for its ops in flight
+      result_stall <= ($urandom_range(
+          99
+      ) < stall_percent) || head_backlog() + HeadMargin > HeadRoom;
       if (!issue_valid) begin
         int index;
         index = pick_issue();
@@ -440,33 +521,14 @@ module tb_crl_book #(
     if (rst_n && issue_valid && issue_ready) begin
       int index;
       index = find_entry(issue.msg.rob_index);
-      window[index].issued = 1'b1;
-      window[index].parked = 1'b0;
+      if (window[index].parked) resumes_seen++;
+      window[index].issued_as_head = index == 0;
+      window[index].issued         = 1'b1;
+      window[index].ever_issued    = 1'b1;
+      window[index].parked         = 1'b0;
       issue_valid <= 1'b0;
     end
   end
-
-  // Retire: one beat per result of the head, in order, checked against the model
-  task automatic retire_head();
-    entry_t head;
-    head = window[0];
-    foreach (head.got[index]) begin
-      while ($urandom_range(99) < retire_delay_percent) step();
-      retire_valid  = 1'b1;
-      retire.result = head.got[index];
-      retire.first  = index == 0;
-      retire.last   = index == head.got.size() - 1;
-      retire.gseq   = head.msg.gseq;
-      @(posedge clk);
-      while (!retire_ready) @(posedge clk);
-      @(negedge clk);
-      retire_valid = 1'b0;
-    end
-    compare(head);
-    void'(window.pop_front());
-    retired++;
-    last_progress = cycle;
-  endtask
 
   function automatic crl_result_t masked(crl_result_t value);
     crl_result_t out;
@@ -495,32 +557,61 @@ module tb_crl_book #(
         value.contra_leaves,
         value.display,
         value.flags,
-        value.pool_op,
-        value.free_contra
+        int'(value.pool_op),
+        int'(value.free_contra)
     );
   endfunction
 
-  function automatic void compare(entry_t entry);
-    int unsigned count;
-    count = (entry.got.size() > entry.expected.size()) ? entry.got.size() : entry.expected.size();
-    for (int unsigned index = 0; index < count; index++) begin
-      crl_result_t got;
-      crl_result_t want;
-      got  = (index < entry.got.size()) ? masked(entry.got[index]) : '0;
-      want = (index < entry.expected.size()) ? masked(entry.expected[index]) : '0;
-      if (got !== want) begin
-        $error("gseq %0d kind %0d result %0d differs\n  got  %s\n  want %s", entry.msg.gseq,
-               entry.msg.kind, index, show(got), show(want));
-        errors++;
-      end
-      checked_results++;
+  function automatic void compare_one(entry_t entry, int unsigned index);
+    crl_result_t got;
+    crl_result_t want;
+    got  = (index < entry.got.size()) ? masked(entry.got[index]) : '0;
+    want = (index < entry.expected.size()) ? masked(entry.expected[index]) : '0;
+    if (got !== want) begin
+      $error("gseq %0d kind %0d result %0d differs\n  got  %s\n  want %s", entry.msg.gseq,
+             entry.msg.kind, index, show(got), show(want));
+      errors++;
     end
+    checked_results++;
   endfunction
 
-  always begin
-    step();
-    if (rst_n && window.size() != 0 && (window[0].finished || window[0].front_done)) begin
-      retire_head();
+  // Retire path. Each record of the head is checked as it retires. Valid is
+  // held until the order pool takes the beat.
+  always @(negedge clk) begin
+    if (rst_n && !retire_valid && window.size() != 0) begin
+      if (window[0].drained < window[0].got.size()) begin
+        if (!retire_hold && $urandom_range(99) >= retire_delay_percent) begin
+          retire_valid  = 1'b1;
+          retire.result = window[0].got[window[0].drained];
+          retire.first  = window[0].drained == 0;
+          retire.last   = window[0].got[window[0].drained].flags.last;
+          retire.gseq   = window[0].msg.gseq;
+        end
+      end else if (window[0].finished || window[0].front_done) begin
+        // A record can trail the finish by a few cycles
+        if (window[0].got.size() < window[0].expected.size() &&
+            window[0].late_wait < SettleCycles) begin
+          window[0].late_wait++;
+        end else begin
+          for (
+              int unsigned index = window[0].drained; index < window[0].expected.size(); index++
+          ) begin
+            compare_one(window[0], index);
+          end
+          void'(window.pop_front());
+          retired++;
+          last_progress = cycle;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && retire_valid && retire_ready) begin
+      compare_one(window[0], window[0].drained);
+      window[0].drained++;
+      retire_valid <= 1'b0;
+      last_progress = cycle;
     end
   end
 
@@ -528,7 +619,30 @@ module tb_crl_book #(
   // Front pipeline model: release in sequence order with slot allocation
   // --------------------------------------------------------------------------
 
+  // Tests hand messages to one front process. Verilator inlines a timed task
+  // at every call site, so the long release task is called from one place
+  // only, which keeps the generated code small.
+  crl_book_msg_t release_queue[$];
+  int unsigned release_asked = 0;
+  int unsigned release_done = 0;
+
   task automatic release_message(crl_book_msg_t msg);
+    int unsigned ticket;
+    release_queue.push_back(msg);
+    release_asked++;
+    ticket = release_asked;
+    wait (release_done >= ticket);
+  endtask
+
+  initial begin
+    forever begin
+      wait (release_queue.size() != 0);
+      release_one(release_queue.pop_front());
+      release_done++;
+    end
+  end
+
+  task automatic release_one(crl_book_msg_t msg);
     entry_t      entry;
     int unsigned expected_id;
     bit          model_has;
@@ -540,11 +654,15 @@ module tb_crl_book #(
     msg.timestamp = next_gseq * 10;
     next_rob      = RobW'((next_rob + 1) % Cfg.MaxInFlight);
     next_gseq++;
-    entry.front_done = 1'b0;
-    entry.issued     = 1'b0;
-    entry.finished   = 1'b0;
-    entry.parked     = 1'b0;
-    entry.ctx        = '0;
+    entry.front_done     = 1'b0;
+    entry.issued         = 1'b0;
+    entry.ever_issued    = 1'b0;
+    entry.issued_as_head = 1'b0;
+    entry.finished       = 1'b0;
+    entry.parked         = 1'b0;
+    entry.drained        = 0;
+    entry.late_wait      = 0;
+    entry.ctx            = '0;
 
     if (msg.kind == BkNew) begin
       // Wait for a slot; with none, drain every older message and let the
@@ -594,6 +712,7 @@ module tb_crl_book #(
     entry.msg = msg;
     model.process(msg, entry.expected);
     last_expected = entry.expected;
+    last_id       = msg.order_id;
     if ($test$plusargs("trace")) begin
       $display("[%0d] gseq %0d kind %0d inst %0d sess %0d id %0h tick %0d qty %0d", cycle, msg.gseq,
                msg.kind, msg.instrument, msg.session, msg.order_id, msg.tick, msg.quantity);
@@ -623,13 +742,8 @@ module tb_crl_book #(
   // Message builders
   // --------------------------------------------------------------------------
 
-  bit          stp_random = 1'b1;
-  int unsigned band_instrument = 2;
-  int unsigned band_width = 5;
-
-  function automatic int unsigned band_of(int unsigned inst);
-    return (inst == band_instrument) ? band_width : 0;
-  endfunction
+  // The builders live in a class, so that their calls are not inlined
+  crl_book_messages builder = new(PriceBase, PriceStep);
 
   function automatic int unsigned price_of(int unsigned tick);
     return PriceBase + tick * PriceStep;
@@ -639,89 +753,34 @@ module tb_crl_book #(
       int unsigned inst, int unsigned session, bit side, int unsigned tick, int unsigned quantity,
       crl_ord_type_e ord_type = OrdLimit, crl_tif_e tif = TifDay, bit post_only = 1'b0,
       int unsigned aux = 0);
-    crl_book_msg_t msg;
-    msg            = '0;
-    msg.kind       = BkNew;
-    msg.instrument = InstW'(inst);
-    msg.session    = SessionW'(session);
-    msg.stp_group  = GroupW'(session / 2 + 1);
-    msg.stp_mode   = (stp_random && $urandom_range(1)) ? crl_stp_e'($urandom_range(4)) : StpNone;
-    msg.side       = crl_side_e'(side);
-    msg.ord_type   = ord_type;
-    msg.tif        = tif;
-    msg.post_only  = post_only;
-    msg.tick       = (ord_type == OrdMarket) ? '0 : TickW'(tick);
-    msg.price      = (ord_type == OrdMarket) ? '0 : price_of(tick);
-    msg.quantity   = quantity;
-    msg.aux_qty    = aux;
-    msg.band_ticks = TickW'(band_of(inst));
-    return msg;
+    return builder.new_order(inst, session, side, tick, quantity, ord_type, tif, post_only, aux);
   endfunction
 
   function automatic crl_book_msg_t named(crl_book_kind_e kind, int unsigned inst,
                                           int unsigned session, int unsigned id,
                                           int unsigned tick = 0, int unsigned quantity = 0);
-    crl_book_msg_t msg;
-    msg            = '0;
-    msg.kind       = kind;
-    msg.instrument = InstW'(inst);
-    msg.session    = SessionW'(session);
-    msg.order_id   = id;
-    msg.tick       = TickW'(tick);
-    msg.price      = price_of(tick);
-    msg.quantity   = quantity;
-    msg.band_ticks = TickW'(band_of(inst));
-    return msg;
+    return builder.named(kind, inst, session, id, tick, quantity);
   endfunction
 
   function automatic crl_book_msg_t state_msg(int unsigned inst, crl_trade_state_e state);
-    crl_book_msg_t msg;
-    msg            = '0;
-    msg.kind       = BkState;
-    msg.instrument = InstW'(inst);
-    msg.state      = state;
-    return msg;
+    return builder.state_msg(inst, state);
   endfunction
 
   function automatic crl_book_msg_t indicative_msg(int unsigned inst);
-    crl_book_msg_t msg;
-    msg            = '0;
-    msg.kind       = BkIndicative;
-    msg.instrument = InstW'(inst);
-    return msg;
+    return builder.indicative_msg(inst);
   endfunction
 
   function automatic crl_book_msg_t ref_msg(int unsigned inst, int unsigned tick);
-    crl_book_msg_t msg;
-    msg            = '0;
-    msg.kind       = BkRefPrice;
-    msg.instrument = InstW'(inst);
-    msg.tick       = TickW'(tick);
-    msg.price      = price_of(tick);
-    return msg;
+    return builder.ref_msg(inst, tick);
   endfunction
 
   function automatic crl_book_msg_t mass_msg(int unsigned session, bit disconnect = 1'b0);
-    crl_book_msg_t msg;
-    msg         = '0;
-    msg.kind    = BkMassSession;
-    msg.barrier = 1'b1;
-    msg.session = SessionW'(session);
-    msg.aux_qty = QtyW'(disconnect ? RsnDisconnect : RsnMassCancel);
-    return msg;
+    return builder.mass_msg(session, disconnect);
   endfunction
 
   function automatic crl_book_msg_t mass_inst_msg(int unsigned inst, int unsigned session,
                                                   bit all_sessions);
-    crl_book_msg_t msg;
-    msg            = '0;
-    msg.kind       = BkMassInstrument;
-    msg.barrier    = 1'b1;
-    msg.instrument = InstW'(inst);
-    msg.session    = SessionW'(session);
-    msg.quantity   = QtyW'(all_sessions);
-    msg.aux_qty    = QtyW'(RsnMassCancel);
-    return msg;
+    return builder.mass_inst_msg(inst, session, all_sessions);
   endfunction
 
   // --------------------------------------------------------------------------
@@ -730,15 +789,17 @@ module tb_crl_book #(
 
   localparam int unsigned NumTestInstruments = (Cfg.NumInstruments < 3) ? Cfg.NumInstruments : 3;
   localparam int unsigned NumTestSessions = 4;
+  localparam int unsigned NeighbourSession = 5;
+  localparam int unsigned NumRateInstruments = (Cfg.NumInstruments < 8) ? Cfg.NumInstruments : 8;
   localparam int unsigned MidTick = Cfg.NumTicks / 2;
 
-  task automatic open_instruments();
-    for (int unsigned inst = 0; inst < NumTestInstruments; inst++) begin
+  task automatic open_instruments(int unsigned first = 0, int unsigned count = NumTestInstruments);
+    for (int unsigned inst = first; inst < count; inst++) begin
       release_message(state_msg(inst, StateContinuous));
     end
   endtask
 
-  task automatic random_traffic(int unsigned count);
+  task automatic random_traffic(int unsigned count, int unsigned instruments = NumTestInstruments);
     for (int unsigned number = 0; number < count; number++) begin
       int unsigned inst;
       int unsigned session;
@@ -749,10 +810,15 @@ module tb_crl_book #(
       order_s      target;
       int unsigned other;
 
-      inst     = $urandom_range(NumTestInstruments - 1);
+      if (number % 250 == 249) begin
+        wait_idle();
+        check_books(instruments);
+      end
+
+      inst     = $urandom_range(instruments - 1);
       session  = $urandom_range(NumTestSessions - 1);
       side     = $urandom_range(1);
-      tick     = MidTick - 6 + $urandom_range(12) + (side ? 1 : -1);
+      tick     = MidTick - tick_span / 2 + $urandom_range(tick_span) + (side ? 1 : -1);
       quantity = 1 + $urandom_range(30);
       choice   = $urandom_range(99);
 
@@ -819,8 +885,8 @@ module tb_crl_book #(
       end else if (choice < 95) begin
         // A slot field beyond the pool, a live order of this instrument under
         // another generation, or a live order of another instrument
-        if (NumTestInstruments > 1 && $urandom_range(2) == 0) begin
-          other = (inst + 1 + $urandom_range(NumTestInstruments - 2)) % NumTestInstruments;
+        if (instruments > 1 && $urandom_range(2) == 0) begin
+          other = (inst + 1 + $urandom_range(instruments - 2)) % instruments;
           if (model.live_count(
                   other
               ) != 0 && model.pick_live(
@@ -853,7 +919,8 @@ module tb_crl_book #(
         release_message(state_msg(inst, $urandom_range(1) ? StateHalted : StateContinuous));
         release_message(state_msg(inst, StateContinuous));
       end else if (choice < 98) begin
-        wait_idle();
+        // Half of the barriers meet older messages still in flight
+        if ($urandom_range(1)) wait_idle();
         unique case ($urandom_range(
             3
         ))
@@ -914,8 +981,8 @@ module tb_crl_book #(
     end
     start_cycle = result_cycles[first_fill];
     end_cycle   = result_cycles[first_fill+sweep_fills-1];
-    $display("MEASURED sweep_cycles_per_fill %0.2f",
-             real'(end_cycle - start_cycle) / real'(sweep_fills - 1));
+    check_rate("book_sweep cycles_per_fill",
+               real'(end_cycle - start_cycle) / real'(sweep_fills - 1), 4.0);
     expect_empty(0, SideSell);
   endtask
 
@@ -944,8 +1011,7 @@ module tb_crl_book #(
                       1, number % 4, number % 2, (number % 2) ? MidTick + 4 : MidTick - 4, 5));
     end
     wait_idle();
-    $display("MEASURED book_interval_1inst %0.2f",
-             real'(result_cycles[first+count-1] - result_cycles[first]) / real'(count - 1));
+    check_rate("book_interval_1inst cycles_per_message", cycles_per_result(first, count), 16.0);
   endtask
 
   task automatic test_named();
@@ -1152,34 +1218,45 @@ module tb_crl_book #(
     end
   endtask
 
-  // Decrement against a resting order of the same group, smaller then equal:
-  // the resting order is reduced or cancelled, and the aggressor still gets a
-  // self-trade cancel for the decremented amount as its final report
+  // Decrement against a resting order of 10 in the same group. Each reduction
+  // is one record with both sides, and nothing follows it when the aggressor
+  // is used up. A larger aggressor rests its remainder.
   task automatic test_stp_decrement();
     crl_book_msg_t msg;
     order_s        resting;
-    int unsigned   sizes   [2] = '{4, 10};
+    int unsigned   sizes        [3] = '{4, 10, 15};
+    int unsigned   price_before;
 
     foreach (sizes[index]) begin
+      int unsigned reduction;
+      bit          used_up;
       release_message(new_order(0, 0, SideSell, MidTick, 10));
       wait_idle();
       void'(model.pick_live(0, 0, resting));
+      price_before = model.last_price[0];
       msg          = new_order(0, 1, SideBuy, MidTick + 1, sizes[index]);
       msg.stp_mode = StpDecrement;
       release_message(msg);
-      if (last_expected.size() != 2 ||
+      reduction = (sizes[index] < 10) ? sizes[index] : 10;
+      used_up   = sizes[index] <= 10;
+      if (last_expected.size() != (used_up ? 1 : 2) ||
           last_expected[0].kind != ((sizes[index] < 10) ? ResReduce : ResCancel) ||
-          last_expected[0].reason != RsnSelfTrade || last_expected[0].order_id != resting.id ||
-          last_expected[0].flags.last || last_expected[0].free_contra ||
-          last_expected[1].kind != ResCancel || last_expected[1].reason != RsnSelfTrade ||
-          last_expected[1].order_id == resting.id || last_expected[1].order_session != 1 ||
-          last_expected[1].quantity != sizes[index] || last_expected[1].flags.was_resting ||
-          last_expected[1].pool_op != PoolFree || !last_expected[1].flags.last) begin
-        $error("decrement of %0d: model does not end with the aggressor's self-trade cancel",
-               sizes[index]);
+          last_expected[0].reason != RsnSelfTrade || !last_expected[0].flags.stp_contra ||
+          last_expected[0].order_id != resting.id || last_expected[0].order_session != 0 ||
+          last_expected[0].leaves != 10 - reduction || last_expected[0].contra_id != last_id ||
+          last_expected[0].contra_session != 1 || last_expected[0].quantity != reduction ||
+          last_expected[0].contra_leaves != sizes[index] - reduction ||
+          last_expected[0].flags.last != used_up || last_expected[0].free_contra != used_up ||
+          (!used_up && last_expected[1].kind != ResPlace)) begin
+        $error("decrement of %0d: model does not give one record for both sides", sizes[index]);
         errors++;
       end
       wait_idle();
+      if (model.last_price[0] != price_before) begin
+        $error("decrement of %0d: model moves the last trade price", sizes[index]);
+        errors++;
+      end
+      expect_dyn(0, 1'b0);
       release_message(mass_inst_msg(0, 0, 1'b1));
       wait_idle();
     end
@@ -1200,6 +1277,826 @@ module tb_crl_book #(
     expect_first(ResCancel, RsnRequested, "cancel while halted");
     release_message(state_msg(0, StateContinuous));
     wait_idle();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Reset and the first ops
+  // --------------------------------------------------------------------------
+
+  // Every instrument is opened and takes one order while the pipeline still
+  // holds whatever its unreset registers powered up with
+  task automatic test_after_reset();
+    open_instruments(NumTestInstruments, NumRateInstruments);
+    for (int unsigned inst = 0; inst < NumRateInstruments; inst++) begin
+      release_message(new_order(
+                      inst, inst % 4, inst % 2, (inst % 2) ? MidTick + 1 : MidTick - 1, 1 + inst));
+    end
+    wait_idle();
+    for (int unsigned inst = 0; inst < NumRateInstruments; inst++) expect_dyn(inst, 1'b0);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Op pipeline tests
+  // --------------------------------------------------------------------------
+
+  // Level entries, queue links and order rows of one instrument against the
+  // model, read by backdoor while the book is idle. The tail's next link and
+  // the head's prev link are never used, so they are not compared.
+  task automatic check_book(int unsigned inst);
+    for (int side = 0; side < 2; side++) begin
+      for (int unsigned tick = 0; tick < Cfg.NumTicks; tick++) begin
+        int unsigned     key;
+        int unsigned     queue   [$];
+        int unsigned     row;
+        crl_level_t      level;
+        longint unsigned visible;
+        longint unsigned hidden;
+        int unsigned     slot;
+        key = model.level_key(inst, side, tick);
+        if (model.level_empty(key)) continue;
+        queue   = model.levels[key];
+        row     = inst * 2 + side;
+        level   = crl_level_t'(u_ladder.u_level_ram.gen_array.memory_q[row*Cfg.NumTicks+tick]);
+        visible = 0;
+        hidden  = 0;
+        foreach (queue[index]) begin
+          visible += model.orders[queue[index]].visible;
+          hidden += model.orders[queue[index]].hidden;
+        end
+        if (level.count != queue.size() || level.head != queue[0] ||
+            level.tail != queue[queue.size()-1] || level.visible != visible ||
+            level.hidden != hidden) begin
+          $error(
+              "inst %0d side %0d tick %0d: level %0h..%0h x%0d %0d/%0d, model %0h..%0h x%0d %0d/%0d",
+              inst, side, tick, level.head, level.tail, level.count, level.visible, level.hidden,
+              queue[0], queue[queue.size()-1], queue.size(), visible, hidden);
+          errors++;
+          continue;
+        end
+        slot = level.head;
+        foreach (queue[index]) begin
+          crl_order_t order;
+          order_s     want;
+          want  = model.orders[queue[index]];
+          order = crl_order_t'(u_order_pool.u_order_ram.gen_array.memory_q[queue[index]]);
+          if (slot != queue[index]) begin
+            $error("instrument %0d side %0d tick %0d: queue place %0d holds slot %0h, model %0h",
+                   inst, side, tick, index, slot, queue[index]);
+            errors++;
+            break;
+          end
+          if (!order.in_use || order.instrument != inst || order.side != side ||
+              order.tick != tick || order.visible != want.visible ||
+              order.hidden != want.hidden || order.session != want.session ||
+              order.generation[id_gen_w(
+                  Cfg
+              )-1:0] != want.id >> IdSlotBits) begin
+            $error("slot %0h: order row differs from the model (in use %0d, %0d/%0d)",
+                   queue[index], order.in_use, order.visible, order.hidden);
+            errors++;
+          end
+          slot = int'(u_order_pool.u_next_ram.gen_array.memory_q[slot]);
+        end
+      end
+    end
+  endtask
+
+  task automatic check_books(int unsigned instruments);
+    for (int unsigned inst = 0; inst < instruments; inst++) check_book(inst);
+    check_dead_rows();
+  endtask
+
+  // Rows of orders that the model does not hold must not be in use
+  task automatic check_dead_rows();
+    for (int unsigned slot = 0; slot < Cfg.NumOrders; slot++) begin
+      crl_order_t order;
+      order = crl_order_t'(u_order_pool.u_order_ram.gen_array.memory_q[slot]);
+      if (order.in_use && !model.orders.exists(slot)) begin
+        $error("slot %0h: row in use, but the model holds no order there", slot);
+        errors++;
+      end
+    end
+  endtask
+
+  // Last trade price, and the changed bit where the test asks for it
+  task automatic expect_dyn(int unsigned inst, bit check_changed);
+    if (dyn_table[inst].last_price != PriceW'(model.last_price[inst])) begin
+      $error("instrument %0d: last trade price %0d, model %0d", inst, dyn_table[inst].last_price,
+             model.last_price[inst]);
+      errors++;
+    end
+    if (check_changed && dyn_table[inst].book_changed != model.book_changed[inst]) begin
+      $error("instrument %0d: book_changed %0d, model %0d", inst, dyn_table[inst].book_changed,
+             model.book_changed[inst]);
+      errors++;
+    end
+  endtask
+
+  function automatic real cycles_per_result(int unsigned first, int unsigned count);
+    if (count < 2 || result_cycles.size() < first + count) return 1.0e9;
+    return real'(result_cycles[first+count-1] - result_cycles[first]) / real'(count - 1);
+  endfunction
+
+  task automatic check_rate(string name, real measured, real target);
+    $display("MEASURED %s %0.2f (target %0.2f)", name, measured, target);
+    if (measured > target) begin
+      $error("%s: %0.2f cycles, target %0.2f", name, measured, target);
+      errors++;
+    end
+  endtask
+
+  // Every level of both sides must hold what the model holds: a market order
+  // of each side sweeps the book and the model checks every fill
+  task automatic sweep_clean(int unsigned inst);
+    wait_idle();
+    check_book(inst);
+    release_message(new_order(inst, 9, SideBuy, 0, 1_000_000, OrdMarket, TifIoc));
+    release_message(new_order(inst, 9, SideSell, 0, 1_000_000, OrdMarket, TifIoc));
+    wait_idle();
+    expect_empty(inst, SideBuy);
+    expect_empty(inst, SideSell);
+  endtask
+
+  // Resting adds spread over some instruments, fed without gaps. One
+  // instrument takes a message per 16 cycles, so fewer than four cannot
+  // reach 4 cycles per message.
+  task automatic test_rate(int unsigned instruments, int unsigned count);
+    int unsigned first;
+    real         target;
+    stall_percent        = 0;
+    retire_delay_percent = 0;
+    open_instruments(NumTestInstruments, instruments);
+    wait_idle();
+    target = (instruments >= 4) ? 4.0 : 16.0 / real'(instruments);
+    first  = result_cycles.size();
+    for (int unsigned number = 0; number < count; number++) begin
+      int unsigned inst;
+      int unsigned round;
+      bit          side;
+      inst  = number % instruments;
+      round = number / instruments;
+      side  = round % 2;
+      release_message(
+          new_order(
+          inst, round % 4, side, side ? MidTick + 2 + round % 5 : MidTick - 2 - round % 5, 5));
+    end
+    wait_idle();
+    check_rate($sformatf("book_rate_%0dinst cycles_per_message", instruments), cycles_per_result(
+               first, count), target);
+  endtask
+
+  // Every aggressor fills exactly one resting order, so each
+  // message is one op and must cost one slot
+  task automatic test_fill_one(int unsigned instruments, int unsigned count);
+    int unsigned first;
+    int unsigned fills_before;
+    open_instruments(NumTestInstruments, instruments);
+    for (int unsigned number = 0; number < count; number++) begin
+      release_message(new_order(
+                      number % instruments,
+                      2 + number % 2,
+                      SideSell,
+                      MidTick + 1 + (number / instruments) % 3,
+                      3
+                      ));
+    end
+    wait_idle();
+    stall_percent        = 0;
+    retire_delay_percent = 0;
+    first                = result_cycles.size();
+    fills_before         = fills_seen;
+    for (int unsigned number = 0; number < count; number++) begin
+      release_message(new_order(number % instruments, 0, SideBuy, MidTick + 3, 3));
+      if (last_expected.size() != 1 || last_expected[0].kind != ResFill ||
+          !last_expected[0].flags.last) begin
+        $error("aggressor %0d is not one fill in the model", number);
+        errors++;
+      end
+    end
+    wait_idle();
+    if (fills_seen - fills_before != count) begin
+      $error("%0d fills for %0d aggressors", fills_seen - fills_before, count);
+      errors++;
+    end
+    check_rate($sformatf("book_fill_one_%0dinst cycles_per_message", instruments),
+               cycles_per_result(first, count), 4.0);
+    for (int unsigned inst = 0; inst < instruments; inst++) expect_dyn(inst, 1'b0);
+  endtask
+
+  // Neighbours in one queue cancelled back to back, in either order, with
+  // other instruments busy in between. Every third round the run belongs to
+  // one session and a session mass cancel takes it in consecutive slots.
+  task automatic test_cancel_neighbours(int unsigned rounds);
+    for (int unsigned round = 0; round < rounds; round++) begin
+      int unsigned ids        [6];
+      int unsigned sessions   [6];
+      int unsigned start;
+      int unsigned length;
+      int unsigned tick;
+      bit          side;
+      bit          backward;
+      bit          by_session;
+      side       = round % 2;
+      tick       = side ? MidTick + 1 + round % 3 : MidTick - 1 - round % 3;
+      start      = $urandom_range(4);
+      length     = (start < 4 && $urandom_range(1)) ? 3 : 2;
+      backward   = $urandom_range(1);
+      by_session = round % 3 == 2;
+      for (int unsigned index = 0; index < 6; index++) begin
+        sessions[index] = (by_session && index >= start && index < start + length) ?
+            NeighbourSession : $urandom_range(NumTestSessions - 1);
+        release_message(new_order(0, sessions[index], side, tick, 1 + $urandom_range(9)));
+        ids[index] = last_id;
+      end
+      wait_idle();
+      if (by_session) begin
+        release_message(mass_msg(NeighbourSession));
+      end else begin
+        for (int unsigned number = 0; number < length; number++) begin
+          int unsigned index;
+          index = backward ? start + length - 1 - number : start + number;
+          release_message(new_order(1 + number % 2, 3, SideBuy, MidTick - 6, 1));
+          if ($urandom_range(3) == 0) begin
+            release_message(named(BkModify, 0, sessions[index], ids[index], tick, 1));
+          end else begin
+            release_message(named(BkCancel, 0, sessions[index], ids[index]));
+          end
+        end
+      end
+      wait_idle();
+      check_book(0);
+      sweep_clean(0);
+    end
+    release_message(mass_inst_msg(1, 0, 1'b1));
+    release_message(mass_inst_msg(2, 0, 1'b1));
+    wait_idle();
+  endtask
+
+  // A session's orders side by side in one level, with other sessions'
+  // orders at both ends of the run
+  task automatic test_mass_session_level(int unsigned count);
+    int unsigned first;
+    release_message(new_order(0, 2, SideBuy, MidTick - 2, 7));
+    for (int unsigned number = 0; number < count; number++) begin
+      release_message(new_order(0, 1, SideBuy, MidTick - 2, 1 + number % 5));
+    end
+    release_message(new_order(0, 3, SideBuy, MidTick - 2, 9));
+    release_message(new_order(0, 1, SideBuy, MidTick - 3, 4));
+    wait_idle();
+    stall_percent        = 0;
+    retire_delay_percent = 0;
+    first                = result_cycles.size();
+    release_message(mass_msg(1));
+    if (last_expected.size() != count + 2) begin
+      $error("model cancels %0d orders, expected %0d", last_expected.size() - 1, count + 1);
+      errors++;
+    end
+    wait_idle();
+    check_rate("book_mass_session cycles_per_order", cycles_per_result(first, count + 1), 4.0);
+    sweep_clean(0);
+  endtask
+
+  task automatic test_mass_instrument_rate(int unsigned count);
+    int unsigned first;
+    for (int unsigned number = 0; number < count; number++) begin
+      bit side;
+      side = number % 2;
+      release_message(new_order(
+                      0,
+                      number % NumTestSessions,
+                      side,
+                      side ? MidTick + 1 + number % 11 : MidTick - 1 - number % 11,
+                      1 + number % 6
+                      ));
+    end
+    wait_idle();
+    stall_percent        = 0;
+    retire_delay_percent = 0;
+    first                = result_cycles.size();
+    release_message(mass_inst_msg(0, 0, 1'b1));
+    if (last_expected.size() != count + 1) begin
+      $error("model cancels %0d orders, expected %0d", last_expected.size() - 1, count);
+      errors++;
+    end
+    wait_idle();
+    check_rate("book_mass_instrument cycles_per_order", cycles_per_result(first, count), 4.0);
+    expect_empty(0, SideBuy);
+    expect_empty(0, SideSell);
+  endtask
+
+  // Icebergs at consecutive levels, two per level, each refilling several
+  // times before the sweep moves on
+  task automatic test_iceberg_sweep();
+    int unsigned first;
+    int unsigned fills_before;
+    int unsigned fills;
+    for (int unsigned level = 0; level < 8; level++) begin
+      release_message(new_order(0, 1, SideSell, MidTick + level, 12, OrdIceberg, TifDay, 1'b0, 3));
+      release_message(new_order(0, 2, SideSell, MidTick + level, 8, OrdIceberg, TifDay, 1'b0, 2));
+      release_message(new_order(0, 3, SideSell, MidTick + level, 2));
+    end
+    wait_idle();
+    stall_percent        = 0;
+    retire_delay_percent = 0;
+    fills_before         = fills_seen;
+    first                = result_cycles.size();
+    release_message(new_order(0, 0, SideBuy, MidTick + 7, 8 * 22));
+    wait_idle();
+    fills = fills_seen - fills_before;
+    if (fills != 8 * 9) begin
+      $error("iceberg sweep made %0d fills, expected %0d", fills, 8 * 9);
+      errors++;
+    end
+    check_rate("book_iceberg_sweep cycles_per_fill", cycles_per_result(first, fills), 4.0);
+    expect_empty(0, SideSell);
+    expect_dyn(0, 1'b0);
+  endtask
+
+  // With one instrument alone a continuation may issue speculatively. Each
+  // case ends the message at its first fill: aggressor used up, limit
+  // reached, or book empty.
+  task automatic test_dropped_continuation(int unsigned rounds);
+    for (int unsigned round = 0; round < rounds; round++) begin
+      int unsigned quantity;
+      quantity = 1 + $urandom_range(5);
+      unique case (round % 4)
+        0: begin
+          release_message(new_order(0, 2, SideSell, MidTick, quantity));
+          release_message(new_order(0, 2, SideSell, MidTick + 1, 4));
+          wait_idle();
+          release_message(new_order(0, 0, SideBuy, MidTick + 1, quantity));
+        end
+        1: begin
+          release_message(new_order(0, 2, SideSell, MidTick, quantity));
+          release_message(new_order(0, 2, SideSell, MidTick + 1, 4));
+          wait_idle();
+          release_message(new_order(0, 0, SideBuy, MidTick, quantity + 3));
+        end
+        2: begin
+          release_message(new_order(0, 2, SideSell, MidTick, quantity));
+          wait_idle();
+          release_message(new_order(0, 0, SideBuy, MidTick + 4, quantity + 2, OrdLimit, TifIoc));
+        end
+        default: begin
+          release_message(new_order(0, 2, SideBuy, MidTick - 1, quantity));
+          release_message(new_order(0, 3, SideBuy, MidTick - 1, 2));
+          wait_idle();
+          release_message(new_order(0, 0, SideSell, 0, quantity, OrdMarket, TifIoc));
+        end
+      endcase
+      wait_idle();
+      // The next message on the instrument must see the book the ended one left
+      release_message(new_order(0, 1, SideBuy, MidTick - 3, 1));
+      release_message(new_order(0, 1, SideSell, MidTick + 3, 1));
+      wait_idle();
+      expect_rows(0);
+      sweep_clean(0);
+    end
+  endtask
+
+  // Sweeps behind a slow head park after two ops and resume as the head,
+  // while single-op messages of other instruments fill the slots between
+  task automatic test_park_resume(int unsigned rounds);
+    int unsigned parks_before;
+    int unsigned resumes_before;
+    open_instruments(NumTestInstruments, NumRateInstruments);
+    parks_before   = parks_seen;
+    resumes_before = resumes_seen;
+    for (int unsigned round = 0; round < rounds; round++) begin
+      for (int unsigned inst = 0; inst < 3; inst++) begin
+        for (int unsigned number = 0; number < 6 + 4 * inst; number++) begin
+          release_message(new_order(inst, 2 + number % 2, SideSell, MidTick + number % 4, 2));
+        end
+      end
+      wait_idle();
+      retire_delay_percent = 30;
+      retire_hold          = 1'b1;
+      release_message(new_order(0, 0, SideBuy, MidTick + 3, 12 * 2));
+      release_message(new_order(1, 0, SideBuy, MidTick + 3, 14 * 2 - 3));
+      for (int unsigned number = 0; number < 6; number++) begin
+        release_message(new_order(
+                        3 + number % (NumRateInstruments - 3),
+                        number % 4,
+                        number % 2,
+                        (number % 2) ? MidTick + 5 : MidTick - 5,
+                        1
+                        ));
+      end
+      release_message(new_order(2, 1, SideBuy, MidTick + 3, 18 * 2, OrdLimit, TifIoc));
+      for (int unsigned number = 0; number < 6; number++) begin
+        release_message(new_order(
+                        3 + number % (NumRateInstruments - 3),
+                        number % 4,
+                        number % 2,
+                        (number % 2) ? MidTick + 6 : MidTick - 6,
+                        1
+                        ));
+      end
+      repeat (100 + 50 * round) step();
+      retire_hold = 1'b0;
+      wait_idle();
+      retire_delay_percent = 0;
+      for (int unsigned inst = 0; inst < 3; inst++) begin
+        expect_rows(inst);
+        sweep_clean(inst);
+      end
+    end
+    $display("parks %0d, resumes %0d", parks_seen - parks_before, resumes_seen - resumes_before);
+    if (parks_seen == parks_before || resumes_seen == resumes_before) begin
+      $error("no message parked and resumed");
+      errors++;
+    end
+  endtask
+
+  // Use up the fresh slots with orders that never rest, so that every later
+  // slot comes from the free list and the model checks its ID
+  task automatic burn_fresh_slots();
+    while (model.high_water < Cfg.NumOrders) begin
+      release_message(new_order(2, 0, SideSell, MidTick + 5, 1, OrdLimit, TifIoc));
+    end
+    wait_idle();
+  endtask
+
+  // A stale ID whose slot now holds a live order of another instrument, named
+  // while that instrument's ops are writing the row
+  task automatic test_stale_busy(int unsigned rounds);
+    int unsigned old_id;
+    int unsigned new_id;
+    release_message(new_order(0, 1, SideBuy, MidTick - 5, 10));
+    wait_idle();
+    old_id = last_id;
+    release_message(named(BkCancel, 0, 1, old_id));
+    burn_fresh_slots();
+    release_message(new_order(1, 2, SideSell, MidTick + 1, 10 * rounds));
+    new_id = last_id;
+    if ((new_id & ((1 << IdSlotBits) - 1)) != (old_id & ((1 << IdSlotBits) - 1))) begin
+      $error("stale test: slot %0h was not handed out again", old_id);
+      errors++;
+    end
+    release_message(new_order(1, 3, SideSell, MidTick + 2, 10 * rounds));
+    wait_idle();
+    for (int unsigned round = 0; round < rounds; round++) begin
+      release_message(new_order(1, 0, SideBuy, MidTick + 2, 7 + round % 5));
+      unique case (round % 5)
+        0: release_message(named(BkCancel, 0, 1, old_id));
+        1: release_message(named(BkModify, 0, 1, old_id, MidTick - 4, 3));
+        2: release_message(named(BkCancel, 0, 2, new_id));
+        3: release_message(named(BkModify, 2, 2, new_id, MidTick + 1, 2));
+        default: release_message(named(BkCancel, 2, 1, old_id));
+      endcase
+      expect_first(ResReject, RsnUnknownOrder, "stale ID into a busy book");
+      release_message(new_order(1, 1, SideBuy, MidTick - 1, 1));
+    end
+    wait_idle();
+    sweep_clean(1);
+    sweep_clean(0);
+  endtask
+
+  // A session mass cancel comes back to an instrument whose
+  // best level it emptied one or two ops earlier
+  task automatic test_mass_return(int unsigned rounds);
+    for (int unsigned round = 0; round < rounds; round++) begin
+      int unsigned between;
+      bit          side;
+      int unsigned step_sign;
+      between = 1 + round % 3;
+      side    = (round / 3) % 2;
+      release_message(new_order(0, 1, side, side ? MidTick + 1 : MidTick - 1, 5));
+      for (int unsigned number = 0; number < between; number++) begin
+        release_message(new_order(1 + number % 2, 1, SideBuy, MidTick - 4, 3));
+      end
+      release_message(new_order(0, 1, side, side ? MidTick + 2 : MidTick - 2, 5));
+      release_message(new_order(0, 2, side, side ? MidTick + 3 : MidTick - 3, 5));
+      wait_idle();
+      release_message(mass_msg(1));
+      release_message(new_order(0, 3, !side, 0, 1, OrdMarket, TifIoc));
+      if (last_expected.size() != 1 || last_expected[0].kind != ResFill ||
+          last_expected[0].price != price_of(
+              side ? MidTick + 3 : MidTick - 3
+          )) begin
+        $error("model probe after the mass cancel is not a fill at the third level");
+        errors++;
+      end
+      wait_idle();
+      expect_rows(0);
+      sweep_clean(0);
+      sweep_clean(1);
+      sweep_clean(2);
+    end
+  endtask
+
+  // A parked sweep resumes while its own last op may still
+  // be in flight. The head is let go at each offset from the sweep's first
+  // record.
+  task automatic test_resume_own(int unsigned offsets);
+    for (int unsigned offset = 0; offset < offsets; offset++) begin
+      for (int unsigned level = 0; level < 5; level++) begin
+        release_message(new_order(1, 2, SideSell, MidTick + level, 2));
+      end
+      release_message(new_order(0, 2, SideSell, MidTick, 2));
+      release_message(new_order(0, 2, SideSell, MidTick + 1, 2));
+      wait_idle();
+      retire_hold = 1'b1;
+      release_message(new_order(0, 0, SideBuy, MidTick + 1, 4));
+      release_message(new_order(1, 0, SideBuy, MidTick + 4, 9));
+      while (window.size() < 2 || window[1].got.size() == 0) step();
+      repeat (offset) step();
+      retire_hold = 1'b0;
+      wait_idle();
+      expect_rows(1);
+      sweep_clean(1);
+      sweep_clean(0);
+    end
+  endtask
+
+  // A modify that crosses and fills completely, then a cancel
+  // and a modify of its ID, one sent at once and one after the fill. Every
+  // later slot comes from the free list, so a slot freed twice shows as a
+  // wrong ID.
+  task automatic test_modify_fill_cancel(int unsigned rounds);
+    int unsigned number;
+    burn_fresh_slots();
+
+    // Keep the free list short, so a slot returned twice is handed out soon
+    number = 0;
+    while (model.free_ids.size() > 6) begin
+      release_message(new_order(2, 3, SideBuy, MidTick - 8 - number % 4, 1));
+      number++;
+    end
+    wait_idle();
+
+    for (int unsigned round = 0; round < rounds; round++) begin
+      int unsigned bid;
+      release_message(new_order(0, 1, SideBuy, MidTick - 1, 10));
+      bid = last_id;
+      release_message(new_order(0, 2, SideSell, MidTick, 6));
+      release_message(new_order(0, 3, SideSell, MidTick + 1, 4 + round % 2));
+      wait_idle();
+      release_message(named(BkModify, 0, 1, bid, MidTick + 1, 10));
+      release_message(named(BkCancel, 0, 1, bid));
+      expect_first(ResReject, RsnUnknownOrder, "cancel of a modified order that filled");
+      wait_idle();
+      release_message(named(BkModify, 0, 1, bid, MidTick - 2, 3));
+      expect_first(ResReject, RsnUnknownOrder, "modify of a modified order that filled");
+      for (int unsigned other = 0; other < 4; other++) begin
+        release_message(new_order(1, 0, SideBuy, MidTick - 6, 1, OrdLimit, TifIoc));
+      end
+      wait_idle();
+      sweep_clean(0);
+    end
+    sweep_clean(1);
+    sweep_clean(2);
+  endtask
+
+  // A mass cancel of hundreds of orders as the head while
+  // the retire path stops for long spells
+  task automatic test_mass_stalled(int unsigned count);
+    int unsigned retired_before;
+    for (int unsigned number = 0; number < count; number++) begin
+      bit side;
+      side = number % 2;
+      release_message(new_order(
+                      number % NumTestInstruments,
+                      1,
+                      side,
+                      side ? MidTick + 1 + number % 7 : MidTick - 1 - number % 7,
+                      2
+                      ));
+      if (number % 50 == 0) release_message(new_order(0, 2, SideBuy, MidTick - 3, 3));
+    end
+    wait_idle();
+    retired_before = retired;
+    release_message(mass_msg(1));
+    if (last_expected.size() != count + 1) begin
+      $error("model cancels %0d orders, expected %0d", last_expected.size() - 1, count);
+      errors++;
+    end
+    release_message(new_order(1, 2, SideBuy, MidTick - 2, 1));
+    release_message(new_order(2, 2, SideSell, MidTick + 2, 1));
+    retire_hold = 1'b1;
+    repeat (3000) step();
+    last_progress = cycle;
+    for (int unsigned spell = 0; spell < 20; spell++) begin
+      retire_hold = 1'b0;
+      repeat ($urandom_range(40)) step();
+      retire_hold = 1'b1;
+      repeat (100 + $urandom_range(400)) step();
+      last_progress = cycle;
+    end
+    retire_hold = 1'b0;
+    wait_idle();
+    $display("largest head backlog %0d records", max_head_backlog);
+    if (retired - retired_before != 3) begin
+      $error("%0d messages retired, expected 3", retired - retired_before);
+      errors++;
+    end
+    for (int unsigned inst = 0; inst < NumTestInstruments; inst++) sweep_clean(inst);
+  endtask
+
+  // A modified order keeps its self-trade mode and group, and an iceberg
+  // keeps its peak
+  task automatic test_stp_modify();
+    for (int mode = StpCancelResting; mode <= StpDecrement; mode++) begin
+      crl_book_msg_t msg;
+      int unsigned   bid;
+      int unsigned   own;
+      int unsigned   price_before;
+      bit            own_filled;
+      msg          = new_order(1, 2, SideBuy, MidTick - 2, 10);
+      msg.stp_mode = crl_stp_e'(mode);
+      release_message(msg);
+      bid = last_id;
+      release_message(new_order(1, 3, SideSell, MidTick, 4));
+      own = last_id;
+      release_message(new_order(1, 4, SideSell, MidTick + 1, 4));
+      wait_idle();
+      price_before = model.last_price[1];
+      release_message(named(BkModify, 1, 2, bid, MidTick + 1, 10));
+      own_filled = 1'b0;
+      foreach (last_expected[index]) begin
+        if (last_expected[index].kind == ResFill && last_expected[index].order_id == own) begin
+          own_filled = 1'b1;
+        end
+      end
+      if (own_filled || last_expected.size() < 2 || last_expected[1].reason != RsnSelfTrade) begin
+        $error("modify in self-trade mode %0d trades with its own group in the model", mode);
+        errors++;
+      end
+      wait_idle();
+      if (mode == StpCancelAggressor && model.last_price[1] != price_before) begin
+        $error("model moves the last trade price without a trade");
+        errors++;
+      end
+      expect_dyn(1, 1'b0);
+      sweep_clean(1);
+    end
+
+    // A moved iceberg shows its own peak again
+    if (Cfg.EnIceberg) begin
+      release_message(new_order(1, 2, SideBuy, MidTick - 2, 30, OrdIceberg, TifDay, 1'b0, 4));
+      wait_idle();
+      release_message(named(BkModify, 1, 2, last_id, MidTick - 1, 20));
+      if (last_expected.size() != 2 || last_expected[1].kind != ResPlace ||
+          last_expected[1].display != 4) begin
+        $error("model does not keep the iceberg peak through a modify");
+        errors++;
+      end
+      wait_idle();
+      sweep_clean(1);
+    end
+  endtask
+
+  // A session mass cancel marks only the instruments whose book it changed.
+  // The bits are cleared by backdoor, as the indicative publisher would.
+  task automatic test_mass_changed();
+    release_message(new_order(1, 1, SideBuy, MidTick - 2, 5));
+    release_message(new_order(1, 2, SideBuy, MidTick - 3, 5));
+    release_message(new_order(2, 2, SideSell, MidTick + 2, 5));
+    wait_idle();
+    for (int unsigned inst = 0; inst < NumTestInstruments; inst++) begin
+      dyn_table[inst].book_changed = 1'b0;
+      model.book_changed[inst]     = 1'b0;
+    end
+    release_message(mass_msg(1));
+    wait_idle();
+    if (!model.book_changed[1] || model.book_changed[2]) begin
+      $error("model marks the wrong instruments after a session mass cancel");
+      errors++;
+    end
+    for (int unsigned inst = 0; inst < NumTestInstruments; inst++) expect_dyn(inst, 1'b1);
+    sweep_clean(1);
+    sweep_clean(2);
+  endtask
+
+  // Uncross in which the first buy of a level is used up and the next fill
+  // takes the next buy of that level
+  task automatic test_uncross_next();
+    release_message(state_msg(1, StateCall));
+    release_message(new_order(1, 0, SideBuy, MidTick, 10));
+    release_message(new_order(1, 1, SideBuy, MidTick, 10));
+    release_message(new_order(1, 2, SideSell, MidTick - 1, 15));
+    release_message(state_msg(1, StateContinuous));
+    if (count_kind(ResAuctionFill) != 2) begin
+      $error("model uncross is not two fills");
+      errors++;
+    end
+    wait_idle();
+    expect_rows(1);
+    expect_dyn(1, 1'b0);
+    sweep_clean(1);
+
+    // The standing buy is alone at its level, so the bid side moves down a tick
+    release_message(state_msg(1, StateCall));
+    release_message(new_order(1, 0, SideBuy, MidTick + 1, 5));
+    release_message(new_order(1, 1, SideBuy, MidTick, 5));
+    release_message(new_order(1, 2, SideSell, MidTick - 1, 20));
+    release_message(state_msg(1, StateContinuous));
+    if (count_kind(ResAuctionFill) != 2) begin
+      $error("model uncross across two bid levels is not two fills");
+      errors++;
+    end
+    wait_idle();
+    expect_rows(1);
+    expect_dyn(1, 1'b0);
+    sweep_clean(1);
+  endtask
+
+  // A lone iceberg refills to the tail of its own level and fills again
+  task automatic test_iceberg_lone();
+    release_message(new_order(0, 2, SideSell, MidTick, 11, OrdIceberg, TifDay, 1'b0, 3));
+    wait_idle();
+    release_message(new_order(0, 0, SideBuy, MidTick, 3));
+    if (!last_expected[0].flags.refill) begin
+      $error("model does not refill the lone iceberg");
+      errors++;
+    end
+    release_message(new_order(0, 0, SideBuy, MidTick, 2));
+    release_message(new_order(0, 1, SideBuy, MidTick, 4));
+    release_message(new_order(0, 0, SideBuy, MidTick + 1, 5));
+    wait_idle();
+    expect_empty(0, SideSell);
+    sweep_clean(0);
+  endtask
+
+  // Decrement takes the hidden part of an iceberg first and never refills
+  task automatic test_stp_decrement_iceberg();
+    crl_book_msg_t msg;
+    release_message(new_order(0, 0, SideSell, MidTick, 20, OrdIceberg, TifDay, 1'b0, 5));
+    release_message(new_order(0, 2, SideSell, MidTick, 6));
+    wait_idle();
+    msg          = new_order(0, 1, SideBuy, MidTick, 8);
+    msg.stp_mode = StpDecrement;
+    release_message(msg);
+    if (last_expected.size() != 1 || last_expected[0].kind != ResReduce ||
+        last_expected[0].display != 5 || last_expected[0].leaves != 12) begin
+      $error("model decrement does not take the hidden part first");
+      errors++;
+    end
+    msg          = new_order(0, 1, SideBuy, MidTick, 10);
+    msg.stp_mode = StpDecrement;
+    release_message(msg);
+    msg          = new_order(0, 1, SideBuy, MidTick, 9);
+    msg.stp_mode = StpDecrement;
+    release_message(msg);
+    release_message(new_order(0, 3, SideBuy, MidTick, 4));
+    wait_idle();
+    expect_dyn(0, 1'b0);
+    sweep_clean(0);
+  endtask
+
+  // One session's orders scattered among other sessions' orders on two
+  // instruments. The rate is checked with the session on one instrument
+  // only. The walker may spend time on the session's orders elsewhere, so
+  // the second pass is only printed.
+  task automatic test_mass_session_one(int unsigned count);
+    for (int pass = 0; pass < 2; pass++) begin
+      int unsigned first;
+      int unsigned cancels;
+      for (int unsigned number = 0; number < 3 * count; number++) begin
+        bit          side;
+        int unsigned inst;
+        side = (number / 3) % 2;
+        inst = (number % 7 == 6 && (pass == 1 || number % 3 != 1)) ? 1 : 0;
+        release_message(
+            new_order(
+            inst, number % 3, side, side ? MidTick + 1 + number % 9 : MidTick - 1 - number % 9, 2));
+      end
+      wait_idle();
+      stall_percent        = 0;
+      retire_delay_percent = 0;
+      first                = result_cycles.size();
+      release_message(mass_inst_msg(0, 1, 1'b0));
+      cancels = last_expected.size() - 1;
+      wait_idle();
+      if (pass == 0) begin
+        check_rate("book_mass_session_one cycles_per_order", cycles_per_result(first, cancels),
+                   4.0);
+      end else begin
+        $display("MEASURED book_mass_session_one_skipping cycles_per_order %0.2f",
+                 cycles_per_result(first, cancels));
+      end
+      sweep_clean(0);
+      sweep_clean(1);
+    end
+  endtask
+
+  // FOK in cancel-resting mode that needs another firm's hidden quantity
+  // queued behind an own-group order
+  task automatic test_fok_hidden_behind_own();
+    crl_book_msg_t msg;
+    release_message(new_order(0, 1, SideSell, MidTick, 5));
+    release_message(new_order(0, 2, SideSell, MidTick, 20, OrdIceberg, TifDay, 1'b0, 5));
+    wait_idle();
+    msg          = new_order(0, 0, SideBuy, MidTick, 20, OrdLimit, TifFok);
+    msg.stp_mode = StpCancelResting;
+    release_message(msg);
+    if (!last_expected[last_expected.size()-1].flags.aggressor_done) begin
+      $error("model does not fill the FOK from the hidden quantity");
+      errors++;
+    end
+    wait_idle();
+    expect_empty(0, SideSell);
+    sweep_clean(0);
   endtask
 
   // --------------------------------------------------------------------------
@@ -1400,6 +2297,7 @@ module tb_crl_book #(
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("stall=%d", stall_percent));
     void'($value$plusargs("retire_delay=%d", retire_delay_percent));
+    void'($value$plusargs("ticks=%d", tick_span));
     void'($urandom(seed));
 
     model = new(
@@ -1423,10 +2321,22 @@ module tb_crl_book #(
     while (!(pool_init_done && ladder_init_done)) step();
     last_progress = cycle;
 
-    stp_random = test_name == "random";
+    builder.stp_random = test_name == "random";
     open_instruments();
     unique case (test_name)
-      "random":        random_traffic(messages);
+      "random": begin
+        random_traffic(messages);
+        wait_idle();
+        check_books(NumTestInstruments);
+        for (int unsigned inst = 0; inst < NumTestInstruments; inst++) expect_dyn(inst, 1'b0);
+      end
+      "random_8inst": begin
+        open_instruments(NumTestInstruments, NumRateInstruments);
+        random_traffic(messages, NumRateInstruments);
+        wait_idle();
+        check_books(NumRateInstruments);
+        for (int unsigned inst = 0; inst < NumRateInstruments; inst++) expect_dyn(inst, 1'b0);
+      end
       "sweep":         test_sweep();
       "interval":      test_interval();
       "named":         test_named();
@@ -1441,13 +2351,38 @@ module tb_crl_book #(
       "stp_decrement": test_stp_decrement();
       "auction":       test_auction();
       "call_random":   test_auction_random(messages);
+      "rate_3inst":    test_rate(3, messages);
+      "rate_8inst":    test_rate(NumRateInstruments, messages);
+      "fill_one":      test_fill_one(NumRateInstruments, messages);
+      "neighbours":    test_cancel_neighbours(messages);
+      "mass_level":    test_mass_session_level(messages);
+      "mass_inst":     test_mass_instrument_rate(messages);
+      "iceberg_sweep": test_iceberg_sweep();
+      "dropped":       test_dropped_continuation(messages);
+      "park_resume":   test_park_resume(messages);
+      "stale_busy":    test_stale_busy(messages);
+      "mass_return":   test_mass_return(messages);
+      "resume_own":    test_resume_own(messages);
+      "modify_filled": test_modify_fill_cancel(messages);
+      "mass_stalled":  test_mass_stalled(messages);
+      "stp_modify":    test_stp_modify();
+      "mass_changed":  test_mass_changed();
+      "uncross_next":  test_uncross_next();
+      "iceberg_lone":  test_iceberg_lone();
+      "stp_dec_ice":   test_stp_decrement_iceberg();
+      "mass_one_inst": test_mass_session_one(messages);
+      "fok_hidden":    test_fok_hidden_behind_own();
+      "after_reset":   test_after_reset();
       default:         $fatal(1, "unknown test %s", test_name);
     endcase
     wait_idle();
+    check_books(NumRateInstruments);
 
     $display("released %0d messages, retired %0d, checked %0d results, %0d fills", released,
              retired, checked_results, fills_seen);
-    $display("parks %0d, refills %0d", parks_seen, refills_seen);
+    $display("parks %0d, resumes %0d, refills %0d", parks_seen, resumes_seen, refills_seen);
+    $display("most messages in flight %0d, largest head backlog %0d", max_in_flight,
+             max_head_backlog);
     foreach (reasons_seen[reason]) begin
       $display("reason %02h seen %0d times", reason, reasons_seen[reason]);
     end
