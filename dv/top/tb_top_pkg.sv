@@ -1463,7 +1463,10 @@ package tb_top_pkg;
                            LatencyTarget));
     endtask
 
-    task measure_throughput(int instruments, string label);
+    // With split_ports each gateway port carries its own half of the
+    // instruments, so the sequencer's merge of the two ports keeps messages
+    // on one instrument at least four apart in the released order.
+    task measure_throughput(int instruments, string label, bit split_ports = 0);
       real             interval;
       real             target;
       int              count;
@@ -1479,6 +1482,10 @@ package tb_top_pkg;
         session    = traffic_sessions[i%traffic_sessions.size()];
         side       = rng.chance(50);
         instrument = (instruments == 1) ? 3 : i % instruments;
+        if (split_ports) begin
+          session    = i % 2;
+          instrument = (i % 2) * (instruments / 2) + (i / 2) % (instruments / 2);
+        end
         submit(session, limit(
                instrument, side, (side == SideBuy) ? mid_tick - 3 : mid_tick + 3, lot(instrument)),
                0);
@@ -1558,6 +1565,7 @@ package tb_top_pkg;
           "top_halt_between_messages":     test_corner_halt_between();
           "top_latency":                   test_latency();
           "top_throughput_8inst":          measure_throughput(8, "throughput_8inst");
+          "top_throughput_8inst_split":    measure_throughput(8, "throughput_8inst_split", 1);
           "top_throughput_1inst":          measure_throughput(1, "throughput_1inst");
           "top_sweep_rate":                test_sweep_rate();
           "top_iceberg_sweep_rate":        test_iceberg_sweep_rate();
