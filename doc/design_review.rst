@@ -10,7 +10,8 @@ only the requirements and the plan. Each fault was shown with a concrete
 case and the plan was fixed before RTL was written. Rows R1 to R12 come from
 the first review and rows S1 to S6 from a second review of the fixed plan.
 The rules that settle S1 to S6 are stated in the Corella-ME Architecture,
-section 10.
+section 10. Rows P1 to P8 of section 2 cover the matching core's op
+pipeline.
 
 Every finding is listed in the table below with its failing case, severity,
 fix and the tests or runs that cover it. "Covered, passes" means that every
@@ -85,9 +86,8 @@ by the reason. A protocol model named in the table is run by
        then checks generation and session. A row on another instrument is
        answered with ``RsnUnknownOrder``, because its state can change under
        ops that run unordered with the message.
-     - top_wrong_instrument_cancel, book_named_cancel
-     - covered, fails. book_named_cancel passes. The top-level test fails
-       because the reference model still expects ``RsnWrongInstrument``.
+     - top_wrong_instrument_cancel, book_named_cancel, book_stale_busy
+     - covered, passes
    * - R6
      - Reports and trades left before their journal write was acknowledged. A
        reset or error response then lost the records, and after replay the
@@ -213,6 +213,108 @@ by the reason. A protocol model named in the table is run by
        order row and takes max(2 x NumInstruments, NumSessions, NumOrders)
        cycles.
      - top_reset_stale_cancel
-     - covered, fails. The test fails because the reference model still
-       expects ``RsnWrongInstrument`` for an old ID whose slot is now used
-       on another instrument.
+     - covered, passes
+
+2 Op pipeline
+=============
+
+The matching core was rebuilt as the overlapped op pipeline of the
+Corella-ME Architecture, section 4.5. Rows P1 to P4 come from a review of the
+op pipeline as first planned, and rows P5 to P8 from a review of the final
+reservation table and op kinds before the RTL was written. Each review was
+made by a reviewer who had only the requirements and the plan. Statuses use
+the terms of section 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 36 8 31 14 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - P1
+     - Eight instruments, each message a buy that fills exactly one resting
+       sell. A successor issued speculatively 4 cycles later was dropped
+       because the aggressor was used up, so every message cost two slots.
+     - serious
+     - A continuation issues once its predecessor's outcome is known, and
+       speculatively only when no other op is ready for the slot.
+     - top_review_p1, top_review_p1_default, top_review_p1_large,
+       book_fill_one_8inst
+     - covered, passes
+   * - P2
+     - A session mass cancel emptied an instrument's best bid in one op and
+       came back to the same instrument two ops later, reading the stale best
+       bid. A parked message resuming while its own last op was in flight
+       could read a stale best ask in the same way.
+     - serious
+     - Every op keeps its copy of the instrument row and the book top row
+       and takes every write to its instrument that lands while it is in
+       flight, so it ends with the youngest. A named-order op reads the rows
+       after the order row gives its instrument.
+     - top_review_p2, book_mass_return, book_resume_own
+     - covered, passes
+   * - P3
+     - A modify to a crossing price that filled completely left its row in
+       use. A cancel of the old ID then passed the named-order check and the
+       slot was freed twice.
+     - serious
+     - The unlink clears the in-use flag and a later place sets it again. An
+       assertion in the order pool checks that no slot is returned while its
+       row is in use.
+     - top_review_p3, book_modify_filled_cancel
+     - covered, passes
+   * - P4
+     - A 500-order mass cancel at the reorder buffer head kept emitting one
+       result record per op while AXI writes were stalled, and records were
+       lost.
+     - serious
+     - An op issues only with credit for its record. A slot without credit
+       stays empty and ops in flight never stall.
+     - top_review_p4, book_mass_stalled
+     - covered, passes
+   * - P5
+     - In a pipelined uncross, a fill that used up the standing order wrote
+       its level at c9, after the next fill had read the level at its c3 and
+       found the dead order at the head.
+     - serious
+     - A fill that uses up the standing order ends speculation, and the next
+       uncross fill reads the standing rows from the context only. The
+       uncross as built runs one op at a time (README known issues), so the
+       hazard cannot arise in it yet.
+     - book_uncross_next_order, book_uncross_next_order_large,
+       top_review_rules
+     - covered, passes
+   * - P6
+     - An iceberg alone at its level refilled by writing its own links, so
+       the level head pointed at a stale slot. A decrement against an iceberg
+       had no rule for hidden quantity and could loop on zero-lot reductions.
+     - serious
+     - A refill of a lone order writes no link. A decrement takes the
+       reduction from the hidden part first and never refills.
+     - book_iceberg_lone_refill, book_stp_decrement_iceberg,
+       top_review_rules
+     - covered, passes
+   * - P7
+     - A session's mass cancel on one instrument swept every order of the
+       book and skipped other sessions' orders one slot at a time, about
+       4,000 cycles per cancelled order in a full book.
+     - serious
+     - The walk follows the session list in both scopes. The session links
+       carry the instrument, so the walker skips other instruments without
+       spending an op.
+     - book_mass_session_one_inst, top_review_rules
+     - covered, passes
+   * - P8
+     - A fill-or-kill order in cancel-resting mode ignored another session's
+       hidden quantity behind an own-group order and was rejected although it
+       could fill.
+     - minor
+     - In cancel-resting mode the pre-scan counts the visible and hidden
+       quantity of every other-group order. The level rule stays for the
+       three stopping modes.
+     - book_fok_hidden_behind_own, top_review_rules
+     - covered, passes

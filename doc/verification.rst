@@ -14,8 +14,9 @@ fixed.
 
 The top-level testbench (``dv/top/tb_top.sv`` with ``tb_top_pkg.sv``) is
 built from the shared components in ``dv/common`` listed below. It runs at
-the small build (``tb_top_small.f``) and at the default build
-(``tb_top_default.f``).
+the small build (``tb_top_small.f``), the default build
+(``tb_top_default.f``), the large corner (``tb_top_large.f``) and the lean
+build (``tb_top_lean.f``).
 
 =========================  ==========================  ==========================================
 Component                  File                        Function
@@ -28,10 +29,12 @@ Gateway session models     ``crl_tb_gateway.sv``       One link model per port. 
 Time source                ``crl_tb_time.sv``          ``time_i`` advancing 2 ns per cycle,
                                                        running through reset
 Host memory model          ``crl_tb_host_mem.sv``      AXI4 slave with random AW, W and B stalls
-                                                       and SLVERR injection. It holds the ring
-                                                       and follows the host read pointer. It
-                                                       serves no reads, so replay cannot run at
-                                                       the top level.
+                                                       and SLVERR injection on writes, and random
+                                                       AR and R stalls, read delays and SLVERR
+                                                       injection on reads. It holds the ring,
+                                                       follows the host read pointer and fails a
+                                                       run that reads outside replay or writes in
+                                                       replay mode.
 Feed consumer              ``crl_tb_feed_sink.sv``,    Receives the feed, checks channel sequence
                            ``crl_tb_book.svh``         numbers and rebuilds every book
 APB driver                 ``crl_tb_apb.sv``           Register access. Addresses are taken from
@@ -60,25 +63,41 @@ No.  Property                                              Where checked        
 ===  ====================================================  ============================================  ===========
 1    No book is crossed at rest outside call               feed consumer after every add, and the        present
                                                            model's books at every quiet checkpoint
-2    Original quantity equals filled plus cancelled plus   reference model, when a slot is released,     present
-     resting                                               reported as a scoreboard error
+2    Original quantity equals filled plus cancelled plus   per order on the reports the engine sent, at  present
+     resting                                               every quiet checkpoint and at the end of
+                                                           every test, and inside the reference model
+                                                           when a slot is released
 3    Every fill is at the resting price in strict          feed consumer on every execute (resting       present
      price-time priority                                   price, best level, head of the level), and
                                                            every result record against the model
-4    The feed-rebuilt books equal the engine's books       feed-rebuilt books against the model's        present
-                                                           books at quiet checkpoints and at the end
-                                                           of every test
-5    Replaying the journal reproduces every output bit     journal unit tests (``journal_replay*``)      unit only
-     for bit                                               compare regenerated results. A top-level
-                                                           replay test is not built.
+4    The feed-rebuilt books equal the engine's books       feed-rebuilt books against the engine's RAMs  present
+                                                           read through a testbench backdoor and
+                                                           against the model's books, at quiet
+                                                           checkpoints and at the end of every test
+5    Replaying the journal reproduces every output bit     top_replay_outputs compares every report and  present
+     for bit                                               feed event of an outputs-on replay with the
+                                                           live run, and the journal unit tests compare
+                                                           regenerated results
 ===  ====================================================  ============================================  ===========
 
-The engine's books are not read by backdoor. Property 4 compares the books
-rebuilt from the engine's feed with the model's books, and every result
-record is compared with the model, so a difference in the engine's own
-RAMs is seen only when it reaches an output. The conservation check of
-property 2 runs inside the reference model. A ledger kept apart from the
-model is planned.
+The engine's books are read through a testbench backdoor, by hierarchical
+references into the order pool, ladder and instrument RAM arrays made in
+``crl_tb_feed_sink.sv``. At every quiet checkpoint each occupied bit of a
+bitmap row is followed to its level entry, and the queue is walked through
+the next links. The IDs and visible quantities must equal the feed-rebuilt
+level, and the entry's count, tail and quantity sums must agree with the
+walk. No order row may be in use outside a level. The trading state,
+reference price and last trade price of every defined instrument must equal
+the model's. A backdoor that cannot be read is an error.
+
+Conservation is checked on the reports the engine sent, applied per order in
+sequence order. The first report of a modify that re-enters its order sets
+the original quantity to the order's fills and cancels so far plus the new
+quantity. Fills, cancels and self-trade reductions plus the resting quantity
+must equal the original quantity. The resting quantity is the visible part
+from the feed-rebuilt book plus the hidden part from the engine, and the last
+leaves reported must equal it. Orders of a session that missed reports,
+because it was unbound or on a failed port, are not checked.
 
 3 Formal Properties
 ===================
@@ -160,10 +179,11 @@ run. One model step is one 4-cycle op slot. It leaves out the following:
 * slot allocation and return, except the wait of an order that finds the
   pool empty
 
-The book pipeline as built runs one message at a time (Corella-ME
-Architecture, section 4.5), so the interleaving and parking that the
-dispatch model explores are exercised in the dispatcher's unit tests but
-not by the matching core.
+The book unit testbench issues into the op pipeline through a stand-in for
+the dispatcher that follows the Corella-ME Architecture, section 4.4, so
+the interleaving, parking and resuming that the dispatch model explores are
+also run on the matching core (book_park_resume, book_resume_own,
+book_random_8inst).
 
 5 Corner Cases
 ==============
@@ -222,20 +242,20 @@ that none is written.
 ==================================  ===================================  =======================================================================
 Case                                Covered by                           Description
 ==================================  ===================================  =======================================================================
-Blocked head and bound              not written                          Port 0 queues a message at t, port 1 sends a heartbeat at t, control
+Blocked head and bound              top_seq_blocked_head                 Port 0 queues a message at t, port 1 sends a heartbeat at t, control
                                                                          queues a message at t - 1. The control message must be released
                                                                          although the pair node holds the port 0 head.
 Far-future stamp                    seq_future_timestamp                 A frame stamped all ones is rejected as a future timestamp, the port's
                                                                          previous timestamp is kept and other ports keep releasing.
-Raised disconnect stamp             not written                          Cancel-on-disconnect on a port whose latest timestamp is below the idle
+Raised disconnect stamp             top_seq_raised_disconnect            Cancel-on-disconnect on a port whose latest timestamp is below the idle
                                                                          bound, after other ports released above it. The mass cancel is raised
                                                                          to the watermark, flagged late and released in order.
-Watermark equal to the head         not written                          An empty port's watermark equals the head's timestamp. The head is held
+Watermark equal to the head         top_seq_watermark_equal              An empty port's watermark equals the head's timestamp. The head is held
                                                                          until the watermark passes it, and a frame of lower rank at that
                                                                          timestamp that arrives meanwhile is released first.
 Late frame                          seq_late_frame                       A frame below the idle bound is raised, flagged and released after the
                                                                          messages already released above its own stamp.
-Head stream on a full FIFO          book_random_stress (in part)         The head sweeps while the retire path is held full. The head stops
+Head stream on a full FIFO          book_mass_stalled                    The head sweeps while the retire path is held full. The head stops
                                                                          issuing before its results have no place.
 Non-head sweep parks                dispatch_barrier_meets_park          A sweep behind the head runs two ops, parks with its instrument busy
                                                                          and resumes only as the head.
@@ -266,9 +286,16 @@ fail CI. They are listed below.
 ==============================  ==========================================================
 Test                            Reason
 ==============================  ==========================================================
-top_throughput_8inst            10 cycles per message on 8 instruments against 4, because
-                                the matching core runs one message at a time
-top_throughput_8inst_default    as above, at the default build
+top_throughput_8inst            4.02 cycles per message against 4, because random sessions
+                                on two ports merge so that some messages on one instrument
+                                are released next to each other
+top_throughput_8inst_default    as above, 4.03 at the default build
+top_throughput_8inst_large      as above, 4.03 at the large corner
+top_errors_large                about 450 s of CPU, past the 600 s wall limit of a run on
+                                a loaded machine
+top_replay                      seed 1 leaves an order resting with no visible quantity in
+                                the engine and the model, which the feed has dropped
+top_replay_outputs              as above
 ==============================  ==========================================================
 
 7 Mutants
