@@ -293,8 +293,9 @@ top_throughput_8inst_default    as above, 4.03 at the default build
 top_throughput_8inst_large      as above, 4.03 at the large corner
 top_errors_large                about 450 s of CPU, past the 600 s wall limit of a run on
                                 a loaded machine
-top_replay                      seed 1 leaves an order resting with no visible quantity in
-                                the engine and the model, which the feed has dropped
+top_replay                      seed 1: an uncross fill leaves an iceberg resting with no
+                                visible quantity and hidden quantity left, which the feed
+                                cannot show
 top_replay_outputs              as above
 ==============================  ==========================================================
 

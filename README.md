@@ -146,12 +146,15 @@ a weakness found by review, with its reason.
   runs at its full rate, so each such pair costs feed slots that are never
   made up. With each port on its own instruments the target is met
   (top_throughput_8inst_split).
-- top_replay and top_replay_outputs fail on seed 1 in their live phase,
-  before any replay (listed as known failing): an order is left resting with
-  no visible quantity in the engine and in the reference model alike, while
-  the feed consumer has dropped it, so the feed-rebuilt book and the
-  conservation check disagree with the engine. Seed 2 and the default build
-  pass.
+- An uncross fill that uses up an iceberg's visible quantity and part of its
+  hidden quantity leaves the order resting with no visible quantity, because
+  icebergs are not refilled in an uncross (Corella-ME Architecture, section
+  4.5.7), and the auction trade event cannot tell the feed what stays. The
+  feed consumer drops the order, and a later aggressor can get a fill of
+  quantity 0 against it. top_replay and top_replay_outputs fail on seed 1 in
+  their live phase for this reason (listed as known failing). The fix is to
+  refill such an order in place at the end of its uncross fill and to carry
+  the new visible quantity on the feed.
 - Auction ops hold the issue slot while they run: a scan step takes 18.9 to
   21.5 cycles and an uncross fill 14 to 15 (top_auction_rate), against the
   rule of at most 12 cycles per op and 4 per fill. A price in a gap is found
