@@ -293,7 +293,24 @@ module crl_match_write #(
   // Result record
   logic        has_result6;
   crl_result_t result6;
+  crl_result_t aggressor_cancel6;
   crl_reason_e mass_reason6;
+
+  // Cancel of the aggressor's remainder
+  always_comb begin
+    aggressor_cancel6               = '0;
+    aggressor_cancel6.instrument    = op6.instrument;
+    aggressor_cancel6.state         = op6.dyn.state;
+    aggressor_cancel6.kind          = ResCancel;
+    aggressor_cancel6.reason        = RsnSelfTrade;
+    aggressor_cancel6.order_id      = op6.agg.id;
+    aggressor_cancel6.order_session = op6.agg.session;
+    aggressor_cancel6.price         = op6.agg.price;
+    aggressor_cancel6.quantity      = prog6.remaining;
+    aggressor_cancel6.flags.side    = op6.agg.side;
+    aggressor_cancel6.flags.last    = 1'b1;
+    aggressor_cancel6.pool_op       = PoolFree;
+  end
 
   assign mass_reason6 = (ctx6.msg.aux_qty[7:0] != 8'h00) ? crl_reason_e'(ctx6.msg.aux_qty[7:0]) :
                         RsnMassCancel;
@@ -335,19 +352,12 @@ module crl_match_write #(
       end
 
       OpRemainder: begin
-        result6.kind = ResCancel;
-        result6.reason        = prog6.flags[FlagStpCancel] ? RsnSelfTrade :
-                                !op6.agg.market ? RsnIocRemainder :
-                                (prog6.flags[FlagBlocked] && Cfg.EnPriceBand &&
-                                 ctx6.msg.band_ticks != '0 && op6.dyn.ref_valid) ?
-                                RsnBandRemainder : RsnMarketRemainder;
-        result6.order_id = op6.agg.id;
-        result6.order_session = op6.agg.session;
-        result6.price = op6.agg.price;
-        result6.quantity = prog6.remaining;
-        result6.flags.side = op6.agg.side;
-        result6.flags.last = 1'b1;
-        result6.pool_op = PoolFree;
+        result6 = aggressor_cancel6;
+        result6.reason = prog6.flags[FlagStpCancel] ? RsnSelfTrade :
+                         !op6.agg.market ? RsnIocRemainder :
+                         (prog6.flags[FlagBlocked] && Cfg.EnPriceBand &&
+                          ctx6.msg.band_ticks != '0 && op6.dyn.ref_valid) ?
+                         RsnBandRemainder : RsnMarketRemainder;
       end
 
       OpPlace: begin
@@ -384,18 +394,7 @@ module crl_match_write #(
             result6.free_contra          = fill_remaining == '0;
           end
           ActAggressor: begin
-            result6               = '0;
-            result6.instrument    = op6.instrument;
-            result6.state         = op6.dyn.state;
-            result6.kind          = ResCancel;
-            result6.reason        = RsnSelfTrade;
-            result6.order_id      = op6.agg.id;
-            result6.order_session = op6.agg.session;
-            result6.price         = op6.agg.price;
-            result6.quantity      = prog6.remaining;
-            result6.flags.side    = op6.agg.side;
-            result6.flags.last    = 1'b1;
-            result6.pool_op       = PoolFree;
+            result6 = aggressor_cancel6;
           end
           default: begin
             result6.reason   = RsnSelfTrade;
