@@ -7,7 +7,7 @@ Corella-ME Interface
 
 Corella-ME takes 32-byte order frames on its gateway ports, sequences them,
 matches them and returns 32-byte execution reports on the same ports. Book
-changes leave as 32-byte order-by-order feed events, and every sequenced
+changes leave as order-by-order feed events of at most 32 bytes, and every sequenced
 input and every op result is written to a journal ring in host memory.
 Control and counters are on APB4. All interfaces are synchronous to
 ``clk_i``. Every multi-byte field is little-endian, and bit 0 of a 32-byte
@@ -51,11 +51,12 @@ The gateway arrays have NumPorts elements.
 3.1 AXI4-Stream
 ---------------
 
-Every gateway frame, report and feed event is 32 bytes in four 64-bit beats.
-Beat k carries frame bits [64k+63:64k]. ``tkeep`` is all ones and ``tlast``
-is high on the fourth beat only. A source holds ``tvalid`` and the beat
-until ``tready`` is high. On the feed, ``tdest`` carries the instrument's
-feed channel. On gateway reports ``tdest`` is zero.
+Every gateway frame and report is 32 bytes in four 64-bit beats. A feed
+event has two, three or four beats (section 7.2). Beat k carries bits
+[64k+63:64k]. ``tkeep`` is all ones and ``tlast`` is high on the last beat
+only. A source holds ``tvalid`` and the beat until ``tready`` is high. On
+the feed, ``tdest`` carries the instrument's feed channel. On gateway
+reports ``tdest`` is zero.
 
 A received frame with ``tlast`` before its fourth beat is discarded up to
 and including that beat. A frame without ``tlast`` on its fourth beat is
@@ -581,16 +582,24 @@ tick on equal distance. Every occupied level in the crossed range and every
 tick in a gap between adjacent occupied levels is a candidate. Auction
 fills are at the uncross price.
 
-The scan is a sequence of ``ResStep`` results. A totals pass adds up the bid
-levels of the crossed range two ticks per op, and an evaluation pass walks
-upward over the ticks occupied on either side, two ticks per op. The uncross
-price is the reference price when the chosen tick is the reference tick, the
-price of an order at the chosen tick otherwise, and for a tick in a gap the
-price of the neighbouring level moved by one tick size. A price op
-(``ResStep``) is followed by ``ResAuctionFill`` results that pair the head
-of the best bid with the head of the best ask, for the smaller of their
-remaining quantities and the remaining volume, visible quantity first and
-then hidden, with no iceberg refill. The message ends with ``ResState``.
+The scan is a sequence of ``ResStep`` results, one per op, each op
+reading at most four level entries. An uncross ends its scan with one
+``ResUncross`` record that gives the uncross price and the volume V. It then
+executes V as two sweeps at the uncross price, first down the buy side from
+the best bid and then up the sell side from the best ask, each in strict
+price-time priority until V is used up. Every fill is one ``ResAuctionFill``
+record for one resting order, with that order's ID, session and side, the
+fill quantity, its leaves after the fill and its visible quantity after the
+fill. An iceberg whose visible quantity is used up and which has hidden
+quantity left is refilled to the tail of its level in the same op, exactly
+as in a continuous fill (``refill`` set), so no order rests with zero
+visible quantity. The message ends with ``ResState``.
+
+For ``ResIndicative`` and ``ResUncross`` the volume is 64 bits wide, because
+the quantity on one side of the crossed range can pass 2^32. Its bits
+[31:0] are in ``quantity`` and its bits [63:32] in ``order_id``. The
+imbalance is carried in ``leaves`` (bits [31:0]) and ``contra_leaves``
+(bits [63:32]) of the internal result and is not journaled.
 
 An indicative message in call ends with ``ResIndicative``: the uncross
 price, the volume in ``quantity`` and the imbalance in ``leaves``, all zero
@@ -643,6 +652,10 @@ reports are not sent for messages from the control port, and a mass cancel
 with ``session_seq`` 0 (from cancel-on-disconnect) sends no mass-done
 report.
 
+An auction fill gives one ``RptFill`` with ``LiqAuction`` to the session
+of the resting order it names, at the uncross price, with ``session_seq``
+0.
+
 A self-trade decrement record (``stp_contra`` set, section 6.5) gives two
 reports, in this order. The resting order's session gets the report of any
 ``ResReduce`` or ``ResCancel``. The aggressor's session then gets an
@@ -670,43 +683,65 @@ returns the port to service.
 7.2 Feed Events
 ---------------
 
-Feed events are 32-byte frames laid out as follows.
+A feed event is two, three or four 64-bit beats. The events that orders,
+cancels, modifies, fills and mass cancels produce take three beats (24
+bytes), so the feed is busy at most three cycles in four at the book's
+single-op rate. Beat 0 is common to every event, and beat 1 starts with the
+low half of the message's effective timestamp, as follows.
 
 ==========  =================  =====================================================
 Bits        Field              Content
 ==========  =================  =====================================================
 7:0         ``event_type``     event type
 15:8        ``flags``          bit 8 side of the order (1 sell), bit 9 set on an
-                               execute when the aggressor sold, both zero on
-                               state, indicative and auction trade events
+                               execute when the aggressor sold, bit 10 set on an
+                               execute in an uncross, other bits zero
 31:16       ``instrument``     instrument
 63:32       ``channel_seq``    sequence number on the instrument's channel
-127:64      ``timestamp``      effective timestamp of the message
-159:128     ``order_id``       order ID, the buy order for an auction trade
-191:160     ``price``          price
-223:192     ``quantity``       quantity
-255:224     ``aux``            depends on the event type
+95:64       ``time_offset``    effective timestamp bits [31:0] in ns, or the
+                               upper half on ``FeedTime``
+127:96      ``order_id``       order ID, or the field named in the next table
 ==========  =================  =====================================================
 
-The event types are listed below.
+The event types, their lengths and the remaining fields are listed below.
+Bits [127:96] of an event without an order hold the value in the column
+"Bits 127:96".
 
-=========================  =====  ==========================  =======================================
-Event                      Value  Quantity                    ``aux``
-=========================  =====  ==========================  =======================================
-``FeedAdd``                01     visible quantity            0
-``FeedExecute``            02     fill quantity               resting visible quantity after the fill
-``FeedExecReplenish``      03     fill quantity               new visible quantity, the order moves
-                                                              to the tail
-``FeedDelete``             04     visible quantity removed    0
-``FeedReduce``             05     reduction                   new visible quantity
-``FeedState``              06     0                           new trading state
-``FeedIndicative``         07     indicative volume           imbalance
-``FeedAuctionTrade``       08     fill quantity               sell order ID
-=========================  =====  ==========================  =======================================
+=========================  =====  =====  ===============  ============================  ==============================
+Event                      Value  Beats  Bits 127:96      Bits 159:128                  Bits 191:160
+=========================  =====  =====  ===============  ============================  ==============================
+``FeedAdd``                01     3      order ID         price                         visible quantity
+``FeedExecute``            02     3      order ID         fill quantity                 visible quantity after the fill
+``FeedExecReplenish``      03     3      order ID         fill quantity                 new visible quantity, the order
+                                                                                        moves to the tail
+``FeedDelete``             04     3      order ID         visible quantity removed      0
+``FeedReduce``             05     3      order ID         reduction                     new visible quantity
+``FeedState``              06     2      new state        --                            --
+``FeedIndicative``         07     4      price            volume bits [31:0]            volume bits [63:32]
+``FeedUncross``            08     3      uncross price    volume bits [31:0]            volume bits [63:32]
+``FeedTime``               09     2      0                --                            --
+=========================  =====  =====  ===============  ============================  ==============================
 
-Each channel's sequence number is 1 for its first event after reset and
-increases by one per event. An op emits at most one feed event, and a reduce
-by zero emits none.
+``FeedIndicative`` carries the imbalance in its fourth beat (bits
+[255:192]). An execute names the order and not its price. The price of a
+continuous execute is the resting order's price, which the consumer holds
+from the order's ``FeedAdd``, and the price of an execute in an uncross is
+the price of the ``FeedUncross`` event that precedes the uncross fills on
+the channel.
+
+Each channel keeps the upper half of the timestamp of its last event. Before
+an event whose effective timestamp has another upper half, and before the
+channel's first event after reset, the formatter sends ``FeedTime`` with
+bits [63:32] of that timestamp in ``time_offset``. A consumer forms the
+full time of an event from the last ``FeedTime`` on its channel and the
+event's ``time_offset``.
+
+Every event, ``FeedTime`` included, takes the next sequence number of its
+channel. Each channel's sequence number is 1 for its first event after reset
+and increases by one per event. An op emits at most one event besides a
+``FeedTime``, and a reduce by zero emits none. ``ResUncross`` produces
+``FeedUncross``, and each ``ResAuctionFill`` a ``FeedExecute`` or
+``FeedExecReplenish`` with flag bit 10 set and bit 9 zero.
 
 7.3 Journal
 -----------
@@ -766,10 +801,11 @@ Kind                Value  Meaning
 ``ResReject``       6      the message is rejected
 ``ResState``        7      a trading state change
 ``ResIndicative``   8      indicative price and volume
-``ResAuctionFill``  9      one auction fill
+``ResAuctionFill``  9      one auction fill of one resting order
 ``ResMassDone``     A      end of a mass cancel
 ``ResAdminAck``     B      a config barrier is accepted
 ``ResStep``         C      a pre-scan or auction step
+``ResUncross``      D      uncross price and volume, ahead of the auction fills
 ==================  =====  =====================================================
 
 The header record is laid out as follows.

@@ -283,7 +283,8 @@ package crl_pkg;
     ResAuctionFill = 4'd9,
     ResMassDone   = 4'd10,
     ResAdminAck   = 4'd11,
-    ResStep       = 4'd12
+    ResStep       = 4'd12,
+    ResUncross    = 4'd13
   } crl_res_kind_e;
 
   // Order pool bookkeeping done at retire
@@ -316,7 +317,8 @@ package crl_pkg;
     FeedReduce       = 8'h05,
     FeedState        = 8'h06,
     FeedIndicative   = 8'h07,
-    FeedAuctionTrade = 8'h08
+    FeedUncross      = 8'h08,
+    FeedTime         = 8'h09
   } crl_feed_type_e;
 
   // --------------------------------------------------------------------------

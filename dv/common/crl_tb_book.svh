@@ -223,7 +223,7 @@ class crl_tb_book;
           if (feed.aux == 0) remove(id);
         end
       end
-      FeedAuctionTrade: begin
+      FeedUncross: begin
         longint sell;
         sell = longint'(feed.aux);
         if (known(id, "auction trade") && known(sell, "auction trade")) begin

@@ -801,7 +801,7 @@ class crl_tb_scoreboard;
                    result.price, result.quantity, result.leaves, 1, 1, 1, 1, index, commit);
         add_report(RptFill, LiqAuction, result.contra_session, 0, message, result, result.contra_id,
                    result.price, result.quantity, result.contra_leaves, 1, 1, 1, 1, index, commit);
-        add_feed(FeedAuctionTrade, message, result, result.order_id, result.price, result.quantity,
+        add_feed(FeedUncross, message, result, result.order_id, result.price, result.quantity,
                  result.contra_id, 1, 1, 1, 0, commit);
       end
       ResMassDone: begin

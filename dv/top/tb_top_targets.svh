@@ -219,7 +219,7 @@ task test_auction_rate();
     end
   end
   for (int i = events_before; i < feed_event_cycle.size(); i++)
-    if (feed_type_at(i) == FeedAuctionTrade) trades.push_back(i);
+    if (feed_type_at(i) == FeedUncross) trades.push_back(i);
   if (steps == 0 || trades.size() < 2) begin
     tb_error($sformatf("auction rate: %0d scan steps and %0d auction trades", steps, trades.size()
              ));

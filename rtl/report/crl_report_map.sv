@@ -209,7 +209,7 @@ module crl_report_map #(
         second_o.body.quantity = result.quantity;
         second_o.body.leaves   = result.contra_leaves;
         feed_valid_o           = 1'b1;
-        feed_o.event_type      = FeedAuctionTrade;
+        feed_o.event_type      = FeedUncross;
         feed_o.order_id        = buy_id;
         feed_o.aux             = sell_id;
         feed_o.quantity        = result.quantity;

@@ -321,7 +321,7 @@ module tb_crl_report;
         other.body.leaves   = result.contra_leaves;
         expect_report(other, beat.journal_units);
         has_feed        = 1'b1;
-        feed.event_type = FeedAuctionTrade;
+        feed.event_type = FeedUncross;
         feed.flags      = '0;
         feed.order_id   = (result.flags.side == SideBuy) ? result.order_id : result.contra_id;
         feed.aux        = (result.flags.side == SideBuy) ? result.contra_id : result.order_id;
