@@ -4,9 +4,10 @@
 // ============================================================================
 
 module crl_ram_1r1w #(
-    parameter  int unsigned Depth    = 64,
-    parameter  int unsigned Width    = 32,
-    localparam int unsigned AddrBits = $clog2(Depth)
+    parameter  int unsigned Depth       = 64,
+    parameter  int unsigned Width       = 32,
+    parameter  int unsigned ReadLatency = 1,
+    localparam int unsigned AddrBits    = $clog2(Depth)
 ) (
     input  logic                clk_i,
     input  logic                re_i,
@@ -56,14 +57,31 @@ module crl_ram_1r1w #(
 
   if (!UseMacros) begin : gen_array
     logic [Width-1:0] memory_q[Depth];
+    logic [Width-1:0] array_rdata_q;
 
     always_ff @(posedge clk_i) begin
       if (we_i) begin
         memory_q[waddr_i] <= wdata_i;
       end
       if (re_i) begin
-        rdata_o <= memory_q[raddr_i];
+        array_rdata_q <= memory_q[raddr_i];
       end
+    end
+
+    if (ReadLatency == 1) begin : gen_latency_1
+      assign rdata_o = array_rdata_q;
+    end else begin : gen_latency_2
+      logic             read_q;
+      logic [Width-1:0] late_rdata_q;
+
+      always_ff @(posedge clk_i) begin
+        read_q <= re_i;
+        if (read_q) begin
+          late_rdata_q <= array_rdata_q;
+        end
+      end
+
+      assign rdata_o = late_rdata_q;
     end
 
     // ----------------------------------------------------------------------------
@@ -82,7 +100,7 @@ module crl_ram_1r1w #(
     logic [             Width-1:0]            bypass_data_q;
     logic                                     read_q;
     logic [           RowBits-1:0]            read_row_q;
-    logic [             Width-1:0]            hold_q;
+    logic [             Width-1:0]            read_word;
     logic [     MacroAddrBits-1:0]            read_macro_addr;
     logic [     MacroAddrBits-1:0]            write_macro_addr;
     logic [           RowBits-1:0]            read_row;
@@ -100,7 +118,6 @@ module crl_ram_1r1w #(
         bypass_q      <= buffer_valid_q & (buffer_addr_q == raddr_i);
         bypass_data_q <= buffer_data_q;
       end
-      hold_q <= rdata_o;
     end
 
     if (AddrBits > MacroAddrBits) begin : gen_split_addr
@@ -173,14 +190,28 @@ module crl_ram_1r1w #(
       end
     end
 
-    always_comb begin
-      if (!read_q) begin
-        rdata_o = hold_q;
-      end else if (bypass_q) begin
-        rdata_o = bypass_data_q;
-      end else begin
-        rdata_o = row_rdata[read_row_q];
+    assign read_word = bypass_q ? bypass_data_q : row_rdata[read_row_q];
+
+    // The macro output is only defined after a read, so a register keeps the
+    // last read word through idle cycles.
+    if (ReadLatency == 1) begin : gen_latency_1
+      logic [Width-1:0] hold_q;
+
+      always_ff @(posedge clk_i) begin
+        hold_q <= rdata_o;
       end
+
+      assign rdata_o = read_q ? read_word : hold_q;
+    end else begin : gen_latency_2
+      logic [Width-1:0] late_rdata_q;
+
+      always_ff @(posedge clk_i) begin
+        if (read_q) begin
+          late_rdata_q <= read_word;
+        end
+      end
+
+      assign rdata_o = late_rdata_q;
     end
   end
 
@@ -192,7 +223,16 @@ module crl_ram_1r1w #(
   initial begin
     assert (Depth >= 2)
     else $fatal(1, "crl_ram_1r1w: Depth must be at least 2");
+    assert (ReadLatency == 1 || ReadLatency == 2)
+    else $fatal(1, "crl_ram_1r1w: ReadLatency must be 1 or 2");
   end
+
+  // Each port carries at most one request of a known address per cycle
+  a_one_read :
+  assert property (@(posedge clk_i) re_i |-> !$isunknown(raddr_i));
+
+  a_one_write :
+  assert property (@(posedge clk_i) we_i |-> !$isunknown({waddr_i, wdata_i}));
 
   a_raddr_range :
   assert property (@(posedge clk_i) re_i |-> 32'(raddr_i) < Depth);

@@ -4,9 +4,10 @@
 // ============================================================================
 
 module crl_ram_1rw #(
-    parameter  int unsigned Depth    = 256,
-    parameter  int unsigned Width    = 32,
-    localparam int unsigned AddrBits = $clog2(Depth)
+    parameter  int unsigned Depth       = 256,
+    parameter  int unsigned Width       = 32,
+    parameter  int unsigned ReadLatency = 1,
+    localparam int unsigned AddrBits    = $clog2(Depth)
 ) (
     input  logic                clk_i,
     input  logic                req_i,
@@ -63,15 +64,32 @@ module crl_ram_1rw #(
 
   if (!UseMacros) begin : gen_array
     logic [Width-1:0] memory_q[Depth];
+    logic [Width-1:0] array_rdata_q;
 
     always_ff @(posedge clk_i) begin
       if (req_i) begin
         if (we_i) begin
           memory_q[addr_i] <= wdata_i;
         end else begin
-          rdata_o <= memory_q[addr_i];
+          array_rdata_q <= memory_q[addr_i];
         end
       end
+    end
+
+    if (ReadLatency == 1) begin : gen_latency_1
+      assign rdata_o = array_rdata_q;
+    end else begin : gen_latency_2
+      logic             read_q;
+      logic [Width-1:0] late_rdata_q;
+
+      always_ff @(posedge clk_i) begin
+        read_q <= req_i & ~we_i;
+        if (read_q) begin
+          late_rdata_q <= array_rdata_q;
+        end
+      end
+
+      assign rdata_o = late_rdata_q;
     end
 
     // ----------------------------------------------------------------------------
@@ -85,7 +103,7 @@ module crl_ram_1rw #(
     logic [              Rows-1:0][Width-1:0] row_rdata;
     logic                                     read_q;
     logic [           RowBits-1:0]            read_row_q;
-    logic [             Width-1:0]            hold_q;
+    logic [             Width-1:0]            tree_rdata;
 
     if (AddrBits > MacroAddrBits) begin : gen_split_addr
       assign macro_addr = addr_i[MacroAddrBits-1:0];
@@ -160,17 +178,36 @@ module crl_ram_1rw #(
       end
     end
 
-    // The macro output is only defined after a read, so a hold register
-    // keeps the last read word through idle cycles and writes.
     always_ff @(posedge clk_i) begin
       read_q <= req_i & ~we_i;
       if (req_i && !we_i) begin
         read_row_q <= row;
       end
-      hold_q <= rdata_o;
     end
 
-    assign rdata_o = read_q ? row_rdata[read_row_q] : hold_q;
+    assign tree_rdata = row_rdata[read_row_q];
+
+    // The macro output is only defined after a read, so a register keeps the
+    // last read word through idle cycles and writes.
+    if (ReadLatency == 1) begin : gen_latency_1
+      logic [Width-1:0] hold_q;
+
+      always_ff @(posedge clk_i) begin
+        hold_q <= rdata_o;
+      end
+
+      assign rdata_o = read_q ? tree_rdata : hold_q;
+    end else begin : gen_latency_2
+      logic [Width-1:0] late_rdata_q;
+
+      always_ff @(posedge clk_i) begin
+        if (read_q) begin
+          late_rdata_q <= tree_rdata;
+        end
+      end
+
+      assign rdata_o = late_rdata_q;
+    end
   end
 
   // ----------------------------------------------------------------------------
@@ -181,7 +218,13 @@ module crl_ram_1rw #(
   initial begin
     assert (Depth >= 2)
     else $fatal(1, "crl_ram_1rw: Depth must be at least 2");
+    assert (ReadLatency == 1 || ReadLatency == 2)
+    else $fatal(1, "crl_ram_1rw: ReadLatency must be 1 or 2");
   end
+
+  // The one port carries one read or one write of a known address per cycle
+  a_one_request :
+  assert property (@(posedge clk_i) req_i |-> !$isunknown({we_i, addr_i}));
 
   a_addr_range :
   assert property (@(posedge clk_i) req_i |-> 32'(addr_i) < Depth);

@@ -17,7 +17,7 @@ module tb_crl_ram_1rw;
   int unsigned               iterations = 20000;
   int unsigned               cycle = 0;
   int unsigned               errors = 0;
-  logic        [NumDuts-1:0] done;
+  logic        [NumDuts-1:0] done               [1:2];
 
   always #1 clk = ~clk;
 
@@ -40,73 +40,86 @@ module tb_crl_ram_1rw;
   // One RAM, driver and model per shape
   // ----------------------------------------------------------------------------
 
-  for (genvar dut = 0; dut < NumDuts; dut++) begin : gen_dut
-    localparam int unsigned Depth = Depths[dut];
-    localparam int unsigned Width = Widths[dut];
-    localparam int unsigned AddrBits = $clog2(Depth);
+  for (genvar latency = 1; latency <= 2; latency++) begin : gen_latency
+    for (genvar dut = 0; dut < NumDuts; dut++) begin : gen_dut
+      localparam int unsigned Depth = Depths[dut];
+      localparam int unsigned Width = Widths[dut];
+      localparam int unsigned AddrBits = $clog2(Depth);
 
-    typedef logic [Width-1:0] word_t;
+      typedef logic [Width-1:0] word_t;
 
-    logic                       req = 1'b0;
-    logic                       we = 1'b0;
-    logic        [AddrBits-1:0] addr;
-    word_t                      wdata;
-    word_t                      rdata;
-    word_t                      model            [Depth];
-    word_t                      expected;
-    logic                       have_read = 1'b0;
-    int unsigned                fill = 0;
-    int unsigned                accesses = 0;
+      logic                       req = 1'b0;
+      logic                       we = 1'b0;
+      logic        [AddrBits-1:0] addr;
+      word_t                      wdata;
+      word_t                      rdata;
+      word_t                      model                [Depth];
+      word_t                      expected;
+      logic                       have_read = 1'b0;
+      logic                       delayed_valid = 1'b0;
+      word_t                      delayed;
+      int unsigned                fill = 0;
+      int unsigned                accesses = 0;
 
-    crl_ram_1rw #(
-        .Depth(Depth),
-        .Width(Width)
-    ) u_dut (
-        .clk_i  (clk),
-        .req_i  (req),
-        .we_i   (we),
-        .addr_i (addr),
-        .wdata_i(wdata),
-        .rdata_o(rdata)
-    );
+      crl_ram_1rw #(
+          .Depth      (Depth),
+          .Width      (Width),
+          .ReadLatency(latency)
+      ) u_dut (
+          .clk_i  (clk),
+          .req_i  (req),
+          .we_i   (we),
+          .addr_i (addr),
+          .wdata_i(wdata),
+          .rdata_o(rdata)
+      );
 
-    // Fill every word first, then mix reads, writes and idle cycles
-    always @(negedge clk) begin
-      wdata <= random_word() [Width-1:0];
-      if (fill < Depth) begin
-        req  <= 1'b1;
-        we   <= 1'b1;
-        addr <= AddrBits'(fill);
-        fill <= fill + 1;
-      end else begin
-        req <= ($urandom_range(3) != 0);
-        we  <= ($urandom_range(1) == 0);
-        if ($urandom_range(1) == 0) begin
-          addr <= AddrBits'($urandom_range(HotAddresses - 1));
+      // Fill every word first, then mix reads, writes and idle cycles
+      always @(negedge clk) begin
+        wdata <= random_word() [Width-1:0];
+        if (fill < Depth) begin
+          req  <= 1'b1;
+          we   <= 1'b1;
+          addr <= AddrBits'(fill);
+          fill <= fill + 1;
         end else begin
-          addr <= AddrBits'($urandom_range(Depth - 1));
+          req <= ($urandom_range(3) != 0);
+          we  <= ($urandom_range(1) == 0);
+          if ($urandom_range(1) == 0) begin
+            addr <= AddrBits'($urandom_range(HotAddresses - 1));
+          end else begin
+            addr <= AddrBits'($urandom_range(Depth - 1));
+          end
         end
       end
-    end
 
-    always @(posedge clk) begin
-      if (have_read && rdata !== expected) begin
-        $error("ram_1rw %0d: rdata %h, expected %h", dut, rdata, expected);
-        errors++;
+      // A read's word is due latency cycles after its request and then
+      // holds until the next read's word is due.
+      always @(posedge clk) begin
+        if (have_read && rdata !== expected) begin
+          $error("ram_1rw %0d latency %0d: rdata %h, expected %h", dut, latency, rdata, expected);
+          errors++;
+        end
+        if (latency == 1 && req && !we) begin
+          expected  <= model[addr];
+          have_read <= 1'b1;
+        end
+        if (latency == 2 && delayed_valid) begin
+          expected  <= delayed;
+          have_read <= 1'b1;
+        end
+        delayed_valid <= req && !we;
+        delayed       <= model[addr];
+        if (req && we) begin
+          model[addr] = wdata;
+        end
+        if (fill >= Depth && req) begin
+          accesses <= accesses + 1;
+        end
       end
-      if (req && !we) begin
-        expected  <= model[addr];
-        have_read <= 1'b1;
-      end
-      if (req && we) begin
-        model[addr] = wdata;
-      end
-      if (fill >= Depth && req) begin
-        accesses <= accesses + 1;
-      end
-    end
 
-    assign done[dut] = (accesses >= iterations);
+      assign done[latency][dut] = (accesses >= iterations);
+    end
   end
 
   // ----------------------------------------------------------------------------
@@ -118,7 +131,7 @@ module tb_crl_ram_1rw;
     void'($value$plusargs("iterations=%d", iterations));
     void'($urandom(seed));
 
-    wait (&done);
+    wait (&done[1] && &done[2]);
     repeat (4) @(posedge clk);
 
     if (errors == 0) begin
