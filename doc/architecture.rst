@@ -275,9 +275,9 @@ one result record. A new op may enter every 4 cycles, in a slot counted by
 a free-running phase counter. The scheduler picks the op in the cycle
 before the slot and loads the stage register ``op_q[0]``, so the op's first
 cycle c0 already drives RAM addresses from a register. An op's last write
-is at c10, so up to three ops of different messages are in flight (a scan
-step, which writes nothing, stays to c14), and eight interleaved
-instruments reach one single-op message per 4 cycles.
+is at c10, so at most three ops that write are in flight, and eight
+interleaved instruments reach one single-op message per 4 cycles. A scan
+step, which writes nothing, stays in flight to c14.
 ``crl_match`` drives ``crl_order_pool``, ``crl_ladder`` and the instrument's
 dynamic table, which have no other client while the pipeline runs.
 
