@@ -535,6 +535,8 @@ package crl_pkg;
     logic [QtyW-1:0]     aux_qty;
     logic [OrderIdW-1:0] order_id;
     logic [TickW-1:0]    band_ticks;
+    logic [PriceW-1:0]   base_price;
+    logic [15:0]         tick_size;
     crl_trade_state_e    state;
     logic [63:0]         timestamp;
   } crl_book_msg_t;
