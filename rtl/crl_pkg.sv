@@ -541,17 +541,23 @@ package crl_pkg;
     logic [63:0]         timestamp;
   } crl_book_msg_t;
 
-  // Running state of the crossed-range scan: the totals pass sums the bids
-  // of the range into buy_above, the evaluation pass walks ticks upward
+  // Running state of the crossed-range scan. Both passes walk in from the
+  // two ends of the range, and every sum is QtyW + SlotW + 1 bits wide.
+  // started and cursor serve only the evaluator that the scan steps replace.
   typedef struct packed {
-    logic             started;
-    logic [TickW-1:0] cursor;
-    logic [47:0]      sell_below;
-    logic [47:0]      buy_above;
-    logic [47:0]      best_volume;
-    logic [47:0]      best_imbalance;
-    logic [TickW-1:0] best_tick;
-    logic             found;
+    logic                started;
+    logic [TickW-1:0]    cursor;
+    logic [QtyW+SlotW:0] buy_total;
+    logic [QtyW+SlotW:0] sell_total;
+    logic [QtyW+SlotW:0] buy_below;
+    logic [QtyW+SlotW:0] sell_below;
+    logic [QtyW+SlotW:0] buy_above;
+    logic [QtyW+SlotW:0] sell_above;
+    logic                found;
+    logic [TickW-1:0]    best_tick;
+    logic [PriceW-1:0]   best_price;
+    logic [QtyW+SlotW:0] best_volume;
+    logic [QtyW+SlotW:0] best_imbalance;
   } crl_auction_ctx_t;
 
   // Progress of a multi-op message, parked in the dispatcher window
