@@ -24,7 +24,7 @@ module crl_auction #(
 
   import crl_pkg::*;
 
-  localparam int unsigned QtyBits = 48;
+  localparam int unsigned QtyBits = QtyW + SlotW + 1;
   localparam int unsigned NumCandidates = 4;
   // The running best takes entry 0 of the final pick
   localparam int unsigned NumEntries = NumCandidates + 1;
@@ -71,10 +71,10 @@ module crl_auction #(
 
   assign eval0           = tick_valid_i[0] & ~totals_i;
   assign eval1           = tick_valid_i[1] & ~totals_i;
-  assign buy0            = tick_valid_i[0] ? buy_qty_i[0] : '0;
-  assign buy1            = tick_valid_i[1] ? buy_qty_i[1] : '0;
-  assign sell0           = eval0 ? sell_qty_i[0] : '0;
-  assign sell1           = eval1 ? sell_qty_i[1] : '0;
+  assign buy0            = tick_valid_i[0] ? qty_t'(buy_qty_i[0]) : '0;
+  assign buy1            = tick_valid_i[1] ? qty_t'(buy_qty_i[1]) : '0;
+  assign sell0           = eval0 ? qty_t'(sell_qty_i[0]) : '0;
+  assign sell1           = eval1 ? qty_t'(sell_qty_i[1]) : '0;
 
   assign cursor1         = eval0 ? tick_i[0] : ctx_i.cursor;
   assign started1        = ctx_i.started | eval0;
