@@ -12,7 +12,7 @@ module tb_crl_auction;
   localparam int unsigned MaxSpan = 48;
   localparam int unsigned WatchdogCycles = 2_000_000;
 
-  typedef logic [47:0] qty_t;
+  typedef logic [QtyW+SlotW:0] qty_t;
   typedef logic [TickW-1:0] tick_t;
 
   typedef struct {
