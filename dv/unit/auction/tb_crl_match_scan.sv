@@ -19,35 +19,38 @@ module tb_crl_match_scan;
   typedef logic [TickW-1:0] tick_t;
 
   typedef struct {
-    crl_side_e side;
-    longint    visible;
-    longint    hidden;
-  } entry_t;
-
-  typedef struct {
-    bit     totals;
-    int     low;
-    int     high;
-    int     next_low;
-    int     next_high;
-    entry_t entries[4];
-    int     num_entries;
-    // Sums the context must hold after the step
-    longint buy_total;
-    longint sell_total;
-    longint buy_below;
-    longint sell_below;
-    longint buy_above;
-    longint sell_above;
-  } step_t;
-
-  typedef struct {
     bit     found;
     int     tick;
     longint volume;
     longint imbalance;
     int     price;
   } answer_t;
+
+  typedef struct {
+    crl_side_e side;
+    longint    visible;
+    longint    hidden;
+  } entry_t;
+
+  typedef struct {
+    bit      totals;
+    int      low;
+    int      high;
+    int      next_low;
+    int      next_high;
+    entry_t  entries[4];
+    int      num_entries;
+    // Sums the context must hold after the step
+    longint  buy_total;
+    longint  sell_total;
+    longint  buy_below;
+    longint  sell_below;
+    longint  buy_above;
+    longint  sell_above;
+    // Best of the ticks evaluated so far
+    answer_t best;
+  } step_t;
+
 
   logic        clk = 1'b0;
   logic        rst_n = 1'b0;
@@ -163,38 +166,49 @@ module tb_crl_match_scan;
       return sell_visible.exists(tick) ? sell_visible[tick] + sell_hidden[tick] : 0;
     endfunction
 
-    // Every tick of the ladder is tried on its own, with the reference at
-    // tick 0 when the instrument has none
-    function automatic void find_answer();
-      int     reference_tick = ref_valid ? ref_tick : 0;
-      longint bids_from                                 [] = new[Cfg.NumTicks + 1];
-      longint asks = 0;
-      answer = '{found: 0, tick: 0, volume: 0, imbalance: 0, price: 0};
+    longint bids_from[];
+    longint asks_upto[];
+
+    function automatic void sum_ladder();
+      bids_from = new[Cfg.NumTicks + 1];
+      asks_upto = new[Cfg.NumTicks];
       bids_from[Cfg.NumTicks] = 0;
       for (int tick = int'(Cfg.NumTicks) - 1; tick >= 0; tick--) begin
         bids_from[tick] = bids_from[tick+1] + buy_at(tick);
       end
       for (int tick = 0; tick < int'(Cfg.NumTicks); tick++) begin
+        asks_upto[tick] = ((tick > 0) ? asks_upto[tick-1] : 0) + sell_at(tick);
+      end
+    endfunction
+
+    // Every tick from first to last that lies at or below upto or at or above
+    // from is tried on its own, with the reference at tick 0 when the
+    // instrument has none
+    function automatic answer_t search(int first, int last, int upto, int from);
+      int      reference_tick = ref_valid ? ref_tick : 0;
+      answer_t best = '{found: 0, tick: 0, volume: 0, imbalance: 0, price: 0};
+      for (int tick = first; tick <= last; tick++) begin
         longint bids = bids_from[tick];
+        longint asks = asks_upto[tick];
         longint volume;
         longint imbalance;
         int     distance;
         int     best_distance;
-        asks += sell_at(tick);
         volume = (bids < asks) ? bids : asks;
         imbalance = (bids > asks) ? bids - asks : asks - bids;
         distance = (tick > reference_tick) ? tick - reference_tick : reference_tick - tick;
-        best_distance = (answer.tick > reference_tick) ? answer.tick - reference_tick :
-            reference_tick - answer.tick;
-        if (volume == 0) continue;
-        if (!answer.found || volume > answer.volume ||
-            (volume == answer.volume && imbalance < answer.imbalance) ||
-            (volume == answer.volume && imbalance == answer.imbalance &&
+        best_distance = (best.tick > reference_tick) ? best.tick - reference_tick :
+            reference_tick - best.tick;
+        if (volume == 0 || (tick > upto && tick < from)) continue;
+        if (!best.found || volume > best.volume ||
+            (volume == best.volume && imbalance < best.imbalance) ||
+            (volume == best.volume && imbalance == best.imbalance &&
              distance < best_distance)) begin
-          answer = '{found: 1, tick: tick, volume: volume, imbalance: imbalance, price: 0};
+          best = '{found: 1, tick: tick, volume: volume, imbalance: imbalance, price: 0};
         end
       end
-      answer.price = answer.found ? base + answer.tick * size : 0;
+      best.price = best.found ? base + best.tick * size : 0;
+      return best;
     endfunction
 
     function automatic entry_t entry(crl_side_e side, int tick);
@@ -278,6 +292,15 @@ module tb_crl_match_scan;
             step.buy_above  = buy_above;
             step.sell_above = sell_above;
           end
+          // A step covers the ticks out to the next ticks of both walks, and
+          // a one-tick step leaves nothing
+          if (step.totals) begin
+            step.best = '{found: 0, tick: 0, volume: 0, imbalance: 0, price: 0};
+          end else if (low == high) begin
+            step.best = answer;
+          end else begin
+            step.best = search(levels[0], levels[$], step.next_low - 1, step.next_high + 1);
+          end
           steps.push_back(step);
           low++;
           high--;
@@ -291,7 +314,8 @@ module tb_crl_match_scan;
       ref_tick = reference_tick;
       if (base == 0) base = $urandom_range(0, 1 << 30);
       if (size == 0) size = $urandom_range(1, 65535);
-      find_answer();
+      sum_ladder();
+      answer = search(0, Cfg.NumTicks - 1, Cfg.NumTicks - 1, Cfg.NumTicks);
       plan();
     endfunction
   endclass
@@ -374,6 +398,7 @@ module tb_crl_match_scan;
   function automatic void check_step(flight_t flight);
     book_c   book = lane_book[flight.lane];
     step_t   step = book.steps[flight.index];
+    answer_t best = step.best;
     answer_t answer = book.answer;
     if (sums_differ(ctx_out, step)) begin
       errors++;
@@ -384,19 +409,26 @@ module tb_crl_match_scan;
           step.buy_total, step.sell_total, step.buy_below, step.sell_below, step.buy_above,
           step.sell_above);
     end
-    if (flight.index + 1 < book.steps.size()) return;
-    checked++;
-    if (ctx_out.found !== answer.found ||
-        (answer.found && (ctx_out.best_tick !== tick_t'(answer.tick) ||
-                          ctx_out.best_volume !== sum_t'(answer.volume) ||
-                          ctx_out.best_imbalance !== sum_t'(answer.imbalance) ||
-                          ctx_out.best_price !== 32'(answer.price))) ||
-        volume_out !== 64'(answer.volume) || imbalance_out !== 64'(answer.imbalance) ||
-        price_out !== 32'(answer.price)) begin
+    if (ctx_out.found !== best.found ||
+        (best.found && (ctx_out.best_tick !== tick_t'(best.tick) ||
+                        ctx_out.best_volume !== sum_t'(best.volume) ||
+                        ctx_out.best_imbalance !== sum_t'(best.imbalance) ||
+                        ctx_out.best_price !== 32'(best.price)))) begin
       errors++;
       $error(
-          "tb_crl_match_scan: %s book %0d..%0d ref %0d/%0d: got found %0d tick %0d volume %0d imbalance %0d price %0d, expected found %0d tick %0d volume %0d imbalance %0d price %0d",
-          book.name, book.best_ask, book.best_bid, book.ref_valid, book.ref_tick, ctx_out.found,
+          "tb_crl_match_scan: %s book step %0d (%0d..%0d): best found %0d tick %0d volume %0d imbalance %0d, expected found %0d tick %0d volume %0d imbalance %0d",
+          book.name, flight.index, step.low, step.high, ctx_out.found, ctx_out.best_tick,
+          ctx_out.best_volume, ctx_out.best_imbalance, best.found, best.tick, best.volume,
+          best.imbalance);
+    end
+    if (flight.index + 1 < book.steps.size()) return;
+    checked++;
+    if (volume_out !== 64'(answer.volume) || imbalance_out !== 64'(answer.imbalance) ||
+        price_out !== 32'(answer.price) || best != answer) begin
+      errors++;
+      $error(
+          "tb_crl_match_scan: %s book %0d..%0d ref %0d/%0d: got tick %0d volume %0d imbalance %0d price %0d, expected found %0d tick %0d volume %0d imbalance %0d price %0d",
+          book.name, book.best_ask, book.best_bid, book.ref_valid, book.ref_tick,
           ctx_out.best_tick, volume_out, imbalance_out, price_out, answer.found, answer.tick,
           answer.volume, answer.imbalance, answer.price);
     end
