@@ -22,6 +22,7 @@ module crl_match_scan #(
     // Level entries, c5 and c6 (low tick), c8 and c11 (high tick)
     input logic entry_valid_i,  // c5, c6, c8, c11
     input crl_pkg::crl_side_e entry_side_i,  // with entry_valid_i
+    input logic entry_occupied_i,  // with entry_valid_i, bitmap bit of the side
     input logic [crl_pkg::QtyW+crl_pkg::SlotW:0] entry_visible_i,  // with entry_valid_i
     input logic [crl_pkg::QtyW+crl_pkg::SlotW:0] entry_hidden_i,  // with entry_valid_i
 
@@ -76,10 +77,6 @@ module crl_match_scan #(
     return target;
   endfunction
 
-  function automatic sum_t entry_total(crl_side_e side, crl_side_e want, sum_t visible,
-                                       sum_t hidden);
-    return (side == want) ? visible + hidden : '0;
-  endfunction
 
   // --------------------------------------------------------------------------
   // Step pipeline
@@ -143,6 +140,19 @@ module crl_match_scan #(
   end
 
   // --------------------------------------------------------------------------
+  // Level entries
+  // --------------------------------------------------------------------------
+
+  // An unoccupied level's entry is stale, so its bitmap bit gates the total
+  sum_t entry_total;
+  sum_t entry_buy;
+  sum_t entry_sell;
+
+  assign entry_total = (entry_valid_i && entry_occupied_i) ? entry_visible_i + entry_hidden_i : '0;
+  assign entry_buy   = (entry_side_i == SideBuy) ? entry_total : '0;
+  assign entry_sell  = (entry_side_i == SideSell) ? entry_total : '0;
+
+  // --------------------------------------------------------------------------
   // Low tick entries, c5 and c6
   // --------------------------------------------------------------------------
 
@@ -152,14 +162,14 @@ module crl_match_scan #(
   sum_t      low_sell_q        [7:9];
 
   always_ff @(posedge clk_i) begin
-    low_first_total_q <= entry_visible_i + entry_hidden_i;
+    low_first_total_q <= entry_total;
     low_first_side_q  <= entry_side_i;
     if (entry_side_i == SideBuy) begin
-      low_buy_q[7]  <= entry_visible_i + entry_hidden_i;
+      low_buy_q[7]  <= entry_total;
       low_sell_q[7] <= low_first_total_q;
     end else begin
       low_buy_q[7]  <= low_first_total_q;
-      low_sell_q[7] <= entry_visible_i + entry_hidden_i;
+      low_sell_q[7] <= entry_total;
     end
     for (int cycle = 8; cycle <= 9; cycle++) begin
       low_buy_q[cycle]  <= low_buy_q[cycle-1];
@@ -180,13 +190,8 @@ module crl_match_scan #(
     for (int cycle = 10; cycle <= 13; cycle++) begin
       ctx_q[cycle] <= ctx_q[cycle-1];
     end
-    if (entry_valid_i) begin
-      high_first_buy_q  <= entry_total(entry_side_i, SideBuy, entry_visible_i, entry_hidden_i);
-      high_first_sell_q <= entry_total(entry_side_i, SideSell, entry_visible_i, entry_hidden_i);
-    end else begin
-      high_first_buy_q  <= '0;
-      high_first_sell_q <= '0;
-    end
+    high_first_buy_q  <= entry_buy;
+    high_first_sell_q <= entry_sell;
   end
 
   // --------------------------------------------------------------------------
@@ -274,8 +279,6 @@ module crl_match_scan #(
   // Last entry and gap prices, c11 and c12
   // --------------------------------------------------------------------------
 
-  sum_t     last_buy;
-  sum_t     last_sell;
   sum_t     buy_high_q          [12:13];
   sum_t     sell_high_gap_q;
   sum_t     sell_above_q        [12:13];
@@ -288,19 +291,13 @@ module crl_match_scan #(
   price_t   low_gap_price_q;
   price_t   high_gap_price_q;
 
-  assign last_buy = entry_valid_i ? entry_total(
-      entry_side_i, SideBuy, entry_visible_i, entry_hidden_i
-  ) : '0;
-  assign last_sell = entry_valid_i ? entry_total(
-      entry_side_i, SideSell, entry_visible_i, entry_hidden_i
-  ) : '0;
 
   always_ff @(posedge clk_i) begin
-    buy_high_q[12]      <= buy_above_part_q[11] + last_buy;
-    sell_high_gap_q     <= sell_high_gap_part_q[11] - last_sell;
-    sell_above_q[12]    <= sell_above_part_q[11] + last_sell;
-    buy_total_q[12]     <= buy_total_part_q[11] + last_buy;
-    sell_total_q[12]    <= sell_total_part_q[11] + last_sell;
+    buy_high_q[12]      <= buy_above_part_q[11] + entry_buy;
+    sell_high_gap_q     <= sell_high_gap_part_q[11] - entry_sell;
+    sell_above_q[12]    <= sell_above_part_q[11] + entry_sell;
+    buy_total_q[12]     <= buy_total_part_q[11] + entry_buy;
+    sell_total_q[12]    <= sell_total_part_q[11] + entry_sell;
     low_gap_product_q   <= product_t'(low_gap_tick_q[11]) * product_t'(step_q[11].size);
     high_gap_product_q  <= product_t'(high_gap_tick_q[11]) * product_t'(step_q[11].size);
     low_gap_distance_q  <= distance(low_gap_tick_q[11], step_q[11].ref_tick);

@@ -28,6 +28,7 @@ module tb_crl_match_scan;
 
   typedef struct {
     crl_side_e side;
+    bit        occupied;
     longint    visible;
     longint    hidden;
   } entry_t;
@@ -82,6 +83,7 @@ module tb_crl_match_scan;
   logic             [31:0] base_price;
   logic             [15:0] tick_size;
   logic                    entry_valid;
+  logic                    entry_occupied;
   crl_side_e               entry_side;
   sum_t                    entry_visible;
   sum_t                    entry_hidden;
@@ -97,28 +99,29 @@ module tb_crl_match_scan;
   crl_match_scan #(
       .Cfg(Cfg)
   ) u_dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .step_valid_i   (step_valid),
-      .totals_i       (totals),
-      .low_tick_i     (low_tick),
-      .high_tick_i    (high_tick),
-      .ref_valid_i    (ref_valid),
-      .ref_tick_i     (ref_tick),
-      .base_price_i   (base_price),
-      .tick_size_i    (tick_size),
-      .entry_valid_i  (entry_valid),
-      .entry_side_i   (entry_side),
-      .entry_visible_i(entry_visible),
-      .entry_hidden_i (entry_hidden),
-      .ctx_i          (ctx_in),
-      .next_low_i     (next_low),
-      .next_high_i    (next_high),
-      .step_valid_o   (out_valid),
-      .ctx_o          (ctx_out),
-      .price_o        (price_out),
-      .volume_o       (volume_out),
-      .imbalance_o    (imbalance_out)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .step_valid_i    (step_valid),
+      .totals_i        (totals),
+      .low_tick_i      (low_tick),
+      .high_tick_i     (high_tick),
+      .ref_valid_i     (ref_valid),
+      .ref_tick_i      (ref_tick),
+      .base_price_i    (base_price),
+      .tick_size_i     (tick_size),
+      .entry_valid_i   (entry_valid),
+      .entry_side_i    (entry_side),
+      .entry_occupied_i(entry_occupied),
+      .entry_visible_i (entry_visible),
+      .entry_hidden_i  (entry_hidden),
+      .ctx_i           (ctx_in),
+      .next_low_i      (next_low),
+      .next_high_i     (next_high),
+      .step_valid_o    (out_valid),
+      .ctx_o           (ctx_out),
+      .price_o         (price_out),
+      .volume_o        (volume_out),
+      .imbalance_o     (imbalance_out)
   );
 
   // --------------------------------------------------------------------------
@@ -211,15 +214,18 @@ module tb_crl_match_scan;
       return best;
     endfunction
 
+    // The entry of a side with no orders at the tick is stale, and the test
+    // drives noise in its place
     function automatic entry_t entry(crl_side_e side, int tick);
       entry_t result;
       result.side = side;
-      if (side == SideBuy) begin
-        result.visible = buy_visible.exists(tick) ? buy_visible[tick] : 0;
-        result.hidden  = buy_visible.exists(tick) ? buy_hidden[tick] : 0;
-      end else begin
-        result.visible = sell_visible.exists(tick) ? sell_visible[tick] : 0;
-        result.hidden  = sell_visible.exists(tick) ? sell_hidden[tick] : 0;
+      result.occupied = (side == SideBuy) ? buy_visible.exists(tick) : sell_visible.exists(tick);
+      if (side == SideBuy && result.occupied) begin
+        result.visible = buy_visible[tick];
+        result.hidden  = buy_hidden[tick];
+      end else if (result.occupied) begin
+        result.visible = sell_visible[tick];
+        result.hidden  = sell_hidden[tick];
       end
       return result;
     endfunction
@@ -445,6 +451,7 @@ module tb_crl_match_scan;
     tick_size = 16'($urandom());
     entry_valid = 1'b0;
     entry_side = crl_side_e'($urandom_range(0, 1));
+    entry_occupied = 1'($urandom());
     entry_visible = sum_t'({$urandom(), $urandom()});
     entry_hidden = sum_t'({$urandom(), $urandom()});
     ctx_in = crl_auction_ctx_t'({
@@ -467,10 +474,13 @@ module tb_crl_match_scan;
   endfunction
 
   function automatic void drive_entry(entry_t entry);
-    entry_valid   = 1'b1;
-    entry_side    = entry.side;
-    entry_visible = sum_t'(entry.visible);
-    entry_hidden  = sum_t'(entry.hidden);
+    entry_valid    = 1'b1;
+    entry_side     = entry.side;
+    entry_occupied = entry.occupied;
+    if (entry.occupied) begin
+      entry_visible = sum_t'(entry.visible);
+      entry_hidden  = sum_t'(entry.hidden);
+    end
   endfunction
 
   // Inputs of every step in flight at its own offsets from c0
