@@ -477,6 +477,9 @@ module crl_match_scan #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       step_valid_i |-> 32'(low_tick_i) < Cfg.NumTicks && 32'(high_tick_i) < Cfg.NumTicks);
 
+  a_step_spacing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) step_valid_i |-> valid_q[6:4] == '0);
+
   a_ticks_ordered :
   assert property (@(posedge clk_i) disable iff (!rst_ni) step_valid_i |-> low_tick_i <= high_tick_i);
 
