@@ -57,6 +57,18 @@ module crl_match_scan #(
   localparam int unsigned CandHighGap = 2;
   localparam int unsigned CandHigh = 3;
 
+  // Context fields carried to the pick at c13. The evaluation sums are not
+  // carried, because the totals pass leaves them at zero.
+  typedef struct packed {
+    sum_t   buy_total;
+    sum_t   sell_total;
+    logic   found;
+    tick_t  best_tick;
+    price_t best_price;
+    sum_t   best_volume;
+    sum_t   best_imbalance;
+  } kept_t;
+
   typedef struct packed {
     logic        totals;
     logic        single;
@@ -181,14 +193,28 @@ module crl_match_scan #(
   // Context and the first entry of the high tick, c8
   // --------------------------------------------------------------------------
 
-  crl_auction_ctx_t ctx_q             [9:13];
+  crl_auction_ctx_t ctx_q;
+  kept_t            kept_q            [10:13];
   sum_t             high_first_buy_q;
   sum_t             high_first_sell_q;
 
+  // started and cursor belong to the old evaluator
+  logic             unused_ctx;
+  assign unused_ctx = ^{ctx_q.started, ctx_q.cursor};
+
   always_ff @(posedge clk_i) begin
-    ctx_q[9] <= ctx_i;
-    for (int cycle = 10; cycle <= 13; cycle++) begin
-      ctx_q[cycle] <= ctx_q[cycle-1];
+    ctx_q <= ctx_i;
+    kept_q[10] <= '{
+        buy_total: ctx_q.buy_total,
+        sell_total: ctx_q.sell_total,
+        found: ctx_q.found,
+        best_tick: ctx_q.best_tick,
+        best_price: ctx_q.best_price,
+        best_volume: ctx_q.best_volume,
+        best_imbalance: ctx_q.best_imbalance
+    };
+    for (int cycle = 11; cycle <= 13; cycle++) begin
+      kept_q[cycle] <= kept_q[cycle-1];
     end
     high_first_buy_q  <= entry_buy;
     high_first_sell_q <= entry_sell;
@@ -212,17 +238,17 @@ module crl_match_scan #(
   tick_t best_distance_q     [10:13];
 
   always_ff @(posedge clk_i) begin
-    buy_low_q[10]            <= ctx_q[9].buy_total - ctx_q[9].buy_below;
-    buy_low_gap_q[10]        <= ctx_q[9].buy_total - ctx_q[9].buy_below - low_buy_q[9];
-    sell_low_q[10]           <= ctx_q[9].sell_below + low_sell_q[9];
-    sell_high_q[10]          <= ctx_q[9].sell_total - ctx_q[9].sell_above;
-    buy_below_q[10]          <= ctx_q[9].buy_below + low_buy_q[9];
-    buy_above_part_q[10]     <= ctx_q[9].buy_above + high_first_buy_q;
-    sell_above_part_q[10]    <= ctx_q[9].sell_above + high_first_sell_q;
-    sell_high_gap_part_q[10] <= ctx_q[9].sell_total - ctx_q[9].sell_above - high_first_sell_q;
-    buy_total_part_q[10]     <= ctx_q[9].buy_total + low_buy_q[9] + high_first_buy_q;
-    sell_total_part_q[10]    <= ctx_q[9].sell_total + low_sell_q[9] + high_first_sell_q;
-    best_distance_q[10]      <= distance(ctx_q[9].best_tick, step_q[9].ref_tick);
+    buy_low_q[10]            <= ctx_q.buy_total - ctx_q.buy_below;
+    buy_low_gap_q[10]        <= ctx_q.buy_total - ctx_q.buy_below - low_buy_q[9];
+    sell_low_q[10]           <= ctx_q.sell_below + low_sell_q[9];
+    sell_high_q[10]          <= ctx_q.sell_total - ctx_q.sell_above;
+    buy_below_q[10]          <= ctx_q.buy_below + low_buy_q[9];
+    buy_above_part_q[10]     <= ctx_q.buy_above + high_first_buy_q;
+    sell_above_part_q[10]    <= ctx_q.sell_above + high_first_sell_q;
+    sell_high_gap_part_q[10] <= ctx_q.sell_total - ctx_q.sell_above - high_first_sell_q;
+    buy_total_part_q[10]     <= ctx_q.buy_total + low_buy_q[9] + high_first_buy_q;
+    sell_total_part_q[10]    <= ctx_q.sell_total + low_sell_q[9] + high_first_sell_q;
+    best_distance_q[10]      <= distance(ctx_q.best_tick, step_q[9].ref_tick);
     buy_above_part_q[11]     <= buy_above_part_q[10];
     sell_above_part_q[11]    <= sell_above_part_q[10];
     sell_high_gap_part_q[11] <= sell_high_gap_part_q[10];
@@ -366,12 +392,12 @@ module crl_match_scan #(
   tick_t  [NumEntries-1:0] entry_tick;
   price_t [NumEntries-1:0] entry_price;
 
-  assign entry_live[0]      = ctx_q[13].found;
-  assign entry_volume[0]    = ctx_q[13].best_volume;
-  assign entry_imbalance[0] = ctx_q[13].best_imbalance;
+  assign entry_live[0]      = kept_q[13].found;
+  assign entry_volume[0]    = kept_q[13].best_volume;
+  assign entry_imbalance[0] = kept_q[13].best_imbalance;
   assign entry_distance[0]  = best_distance_q[13];
-  assign entry_tick[0]      = ctx_q[13].best_tick;
-  assign entry_price[0]     = ctx_q[13].best_price;
+  assign entry_tick[0]      = kept_q[13].best_tick;
+  assign entry_price[0]     = kept_q[13].best_price;
 
   for (genvar candidate = 0; candidate < NumCandidates; candidate++) begin : gen_entry
     assign entry_live[candidate+1]      = present_q[candidate] && volume_q[candidate] != '0;
@@ -422,7 +448,14 @@ module crl_match_scan #(
   crl_auction_ctx_t result;
 
   always_comb begin
-    result = ctx_q[13];
+    result                = '0;
+    result.buy_total      = kept_q[13].buy_total;
+    result.sell_total     = kept_q[13].sell_total;
+    result.found          = kept_q[13].found;
+    result.best_tick      = kept_q[13].best_tick;
+    result.best_price     = kept_q[13].best_price;
+    result.best_volume    = kept_q[13].best_volume;
+    result.best_imbalance = kept_q[13].best_imbalance;
     if (step_q[13].totals) begin
       result.buy_total  = buy_total_q[13];
       result.sell_total = sell_total_q[13];
