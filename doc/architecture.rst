@@ -314,7 +314,7 @@ leave its cycle unused.
 =====================================  =======  ==============================  ======  ============
 Array                                  Latency  Reads                           Writes  Residues
 =====================================  =======  ==============================  ======  ============
-Instrument dynamic row, book top row   1        c0                              c10     0 / 2
+Instrument dynamic row, book top row   1        c0, c2 for a walk cancel        c10     0, 2 / 2
 Order data                             2        c0 named, c6 head or cursor     c9      0, 2 / 1
 Level next links                       2        c0 named, c6 next of c6 order   c9      0, 2 / 1
 Level prev links                       2        c0 named                        c9      0 / 1
@@ -327,11 +327,16 @@ Occupancy bitmap row                   2        c2, c3 named, c4 second row     
 A named op (cancel, modify, walk cancel) takes its slot from the message or
 from the walker and reads the order row and both links at c0. A fill,
 sweep, uncross fill or pre-scan step by order reads the head of its level,
-or the cursor order of the context, at c6. The ops of a modify's new-order
-sequence also read the modified order's own row at c0 for the attributes it
-keeps, which the two residues allow. The session walker delivers the
-order's instrument with its slot, because the next session link carries
-it, so every op reads its instrument rows at c0.
+or the cursor order of the context, at c6. The walker hands over the slot
+alone, so a walk cancel reads its instrument rows at c2 with the instrument
+of its order row. The dynamic row and the top row have separate read and
+write ports, and the read offsets c0 and c2 differ modulo 4.
+
+The ops of a modify's new-order sequence resolve at c1, before a row read
+at c0 could return. The unlink op therefore copies the attributes that the
+order keeps (side, post-only, time in force, self-trade mode and group,
+iceberg peak) into the ``kept`` field of ``crl_ctx_t``, which parks with
+the context, and every later op of the message takes them from there.
 
 The work of a fill op is placed in its stages as listed below. The other op
 kinds use the same stages and leave out what they do not need.
@@ -376,21 +381,31 @@ predecessor at its own c3.
 
 A speculative successor issued 4 cycles after its predecessor reads its
 level at c3, which is the predecessor's c7. Its tick comes through one 2:1
-mux. It keeps the predecessor's tick when the predecessor's level entry
+mux and takes its side from the predecessor at issue. After a fill the
+successor keeps the predecessor's tick when the predecessor's level entry
 (registered at its c5) has a count above 1 or nonzero hidden quantity,
 because the head order then leaves the front of the queue or refills in
-place. Otherwise it takes the predecessor's find-first-set result, which is
-registered by the predecessor's c7 at every build. A pre-scan step by level
-always takes the find-first-set tick, and a pre-scan step by order keeps
-the tick until its predecessor has read the last order of the level. The
-successor is dropped at its own c5 (the predecessor's c9), before any write
-or record, when the
-predecessor's outcome ends the message, chooses another op kind, or moves
-to another tick than the one the successor read. A successor issued 8
+place. After a cancel kind (an admin sweep) it keeps the tick only when the
+count is above 1, because a cancel removes the order with its hidden
+quantity. Otherwise it takes the predecessor's find-first-set result, which
+is registered by the predecessor's c7 at every build. A pre-scan step by
+level always takes the find-first-set tick, and a pre-scan step by order
+keeps the tick until its predecessor has read the last order of the level.
+The successor is dropped at its own c5 (the predecessor's c9), before any
+write or record, when the predecessor's outcome in the context ends the
+message, chooses another op kind, or moves to another tick or side than the
+one the successor read. A successor issued 8
 cycles after its predecessor takes its tick from the outcome register and
 is dropped at its c1 (c2 for a scan step, whose walks are compared at the
 predecessor's c9) when the outcome ends the message or chooses another op
-kind. The successor of a dropped op is dropped with it.
+kind. The successor of a dropped op is dropped with it, and both give
+their places in the two-record credit back.
+
+A wrong guess costs 12 cycles for the op. It is wrong every time only where
+a lone order with hidden quantity is removed whole, which is a self-trade
+removal of a lone iceberg (the group is known at c8 only). Such removals
+run at 12 cycles each, and ordinary fills, lone icebergs that refill and
+removals that leave a count above 1 run at 4.
 
 A scan step writes nothing, so its fourth level read takes its own c9, the
 level write offset of every other kind. Its offsets c3, c4, c6 and c9 then
@@ -433,7 +448,9 @@ without ending the message. Finish and park are raised in the last op's
 c11, one cycle after its last write, so the dispatcher frees an instrument
 only after its message's last write. The next message on that instrument
 can take the slot 16 cycles after the previous op when the dispatcher
-offers it by that op's c15.
+offers it by that op's c15. A context is held from the pick to its last
+op's c11, and the pick in that cycle can already give it to a new message,
+so three contexts carry one single-op message per slot.
 
 The book pipeline's share of the latency budget (section 6) runs from the
 issue handshake in the pick cycle before c0 to the record written into the
@@ -479,22 +496,23 @@ the sells in an instrument sweep) come after c6.
 
 A bitmap row read at c2 runs its find-first-set before the bypass at c5.
 The only write it can miss is that of the op issued 4 cycles before on the
-same row, which changes only that op's own tick. A continuation searches
-beyond its own tick, away from its predecessor's, so its result is not
-affected. The bypassed row is what the op writes back at c9.
+same row, which changes only that op's own tick. The search for the next
+tick runs beyond the op's own tick, away from its predecessor's, and so
+does the search for a new best after a fill. An admin sweep moves upward on
+the bid side, so its search below its tick would meet the predecessor's
+tick. That search is forced empty, because the sweep has cancelled every
+bid below its tick. The bypassed row is what the op writes back at c9.
 
 No order row read meets a pending write. Every head read is at c6, after
 the c5 write of the op issued 4 cycles before. A named read at c0 can
 precede the writes of the ops issued 4 and 8 cycles before, but those are
 ops of the same message. Walk cancels of one session mass cancel each write
-only their own row, never the next walked slot. The ops of a modify's
-new-order sequence read the modified row, which only the unlink (a known
-predecessor, whose write has landed) and the final place write. A stale or
+only their own row, never the next walked slot. A stale or
 mistaken ID can point into another instrument's row while an op writes it.
 The named-order check fails before and after that write, because the row is
 on another instrument or not in use, and the reject record takes no field
 from the row. An assertion checks that no named order read meets a pending
-order write of the same instrument.
+order write of its own message.
 
 Every op that ends an order's life clears its in-use flag, so a modified
 order that fills completely leaves a dead row. A simulation-only shadow of
@@ -612,10 +630,8 @@ increase the quantity is one reduce op and keeps priority. A modify that
 changes the price or increases the quantity makes every check (trading
 state, band, post-only against the current best) in its first op, then
 unlinks the order, keeping its slot and ID, and runs the ordinary new-order
-sequence at the new price with the order's own attributes. Every op of that
-sequence reads the order's row at c0 as a named read for the attributes it
-keeps (side, post-only, time in force, self-trade mode and group, iceberg
-peak).
+sequence at the new price with the order's own attributes, which the
+unlink left in the context (section 4.5.1).
 
 A resting iceberg whose visible part is used up refills from its hidden
 quantity and moves to the tail of its level in the same fill op, and the
@@ -642,8 +658,9 @@ The admin mass cancel of an instrument sweeps its book, buys then
 sells, ticks upward, each level in queue order, one cancel of the level
 head per op. Its first op finds the lowest bid tick with the low unit over
 the whole row, and the sells start at the best ask of the op's top-row
-copy. Its speculative successor is never wrong about the tick,
-because a cancel always removes the head.
+copy. Its speculative successor keeps the tick while the level holds more
+than one order and otherwise takes the next occupied tick, so it is wrong
+only where the buys end and the sells begin.
 
 4.5.6 Pre-Scan
 ~~~~~~~~~~~~~~

@@ -560,6 +560,16 @@ package crl_pkg;
     logic [QtyW+SlotW:0] best_imbalance;
   } crl_auction_ctx_t;
 
+  // Attributes that a modify keeps from the order it moves
+  typedef struct packed {
+    crl_side_e         side;
+    logic              post_only;
+    logic [GroupW-1:0] stp_group;
+    crl_stp_e          stp_mode;
+    logic [QtyW-1:0]   peak;
+    crl_tif_e          tif;
+  } crl_kept_t;
+
   // Progress of a multi-op message, parked in the dispatcher window
   typedef struct packed {
     logic [3:0]          phase;
@@ -571,6 +581,7 @@ package crl_pkg;
     logic [SlotW-1:0]    cursor_slot;
     logic [TickW-1:0]    limit_tick;
     logic [7:0]          flags;
+    crl_kept_t           kept;
     crl_auction_ctx_t    auction;
   } crl_ctx_t;
 

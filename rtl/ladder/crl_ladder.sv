@@ -44,6 +44,7 @@ module crl_ladder #(
   localparam int unsigned TickBits = $clog2(Cfg.NumTicks);
   localparam int unsigned NumLevels = NumRows * Cfg.NumTicks;
   localparam int unsigned LevelBits = $clog2(NumLevels);
+  localparam int unsigned BookReadLatency = 2;
 
   typedef logic [RowBits-1:0] row_t;
 
@@ -80,7 +81,8 @@ module crl_ladder #(
 
   crl_ram_1rw #(
       .Depth(NumLevels),
-      .Width($bits(crl_pkg::crl_level_t))
+      .Width($bits(crl_pkg::crl_level_t)),
+      .ReadLatency(BookReadLatency)
   ) u_level_ram (
       .clk_i  (clk_i),
       .req_i  (level_req_i),
@@ -120,7 +122,8 @@ module crl_ladder #(
 
   crl_ram_1rw #(
       .Depth(NumRows),
-      .Width(Cfg.NumTicks)
+      .Width(Cfg.NumTicks),
+      .ReadLatency(BookReadLatency)
   ) u_bitmap_ram (
       .clk_i  (clk_i),
       .req_i  (bitmap_req),

@@ -4,7 +4,9 @@ rtl/match/crl_match_walk.sv
 rtl/match/crl_match_fill.sv
 rtl/match/crl_match_sched.sv
 rtl/match/crl_match_resolve.sv
+rtl/match/crl_match_named.sv
 rtl/match/crl_match_write.sv
 rtl/match/crl_match_outcome.sv
+rtl/match/crl_match_best.sv
 rtl/match/crl_match_auction.sv
 rtl/match/crl_match.sv

@@ -115,6 +115,8 @@ module crl_match #(
   localparam int unsigned IdSlotBits = id_slot_w(Cfg);
   localparam int unsigned TickBits = $clog2(Cfg.NumTicks);
   localparam int unsigned FfsLatency = ffs_latency(Cfg.NumTicks);
+  localparam int unsigned FfsRowDone = 4 + FfsLatency;
+  localparam int unsigned FfsNamedDone = 6 + FfsLatency;
 
   typedef logic [Cfg.NumTicks-1:0] bits_t;
   typedef logic [CtxW-1:0] ctx_index_t;
@@ -141,10 +143,19 @@ module crl_match #(
     return 32'(slot) < Cfg.NumOrders;
   endfunction
 
+  function automatic logic searches_row(input op_kind_e kind);
+    return kind inside {OpFill, OpSweep, OpScan};
+  endfunction
+
+  function automatic logic is_named(input op_kind_e kind);
+    return kind inside {OpNamed, OpWalk};
+  endfunction
+
   // ==========================================================================
   // Slot counter and start-up
   // ==========================================================================
 
+  // Ops are picked in phase 3 and enter c0 in phase 0
   logic [1:0] phase_q;
   logic       top_init_done;
 
@@ -160,9 +171,9 @@ module crl_match #(
   // Scheduler and contexts
   // ==========================================================================
 
-  op_t                                    op_q             [1:LastStage];
-  logic       [    LastStage:1]           stage_valid;
-  logic       [    LastStage:1][CtxW-1:0] stage_ctx;
+  op_t                                    op_q             [0:LastStage];
+  logic       [    LastStage:0]           stage_valid;
+  logic       [    LastStage:0][CtxW-1:0] stage_ctx;
   ctx_t       [NumContexts-1:0]           ctx;
 
   logic                                   sched_valid;
@@ -170,13 +181,17 @@ module crl_match #(
   op_kind_e                               sched_kind;
   logic                                   sched_first;
   logic                                   sched_spec;
+  logic                                   sched_follows;
   ctx_t                                   sched_context;
 
   logic                                   update_valid;
   crl_ctx_t                               update_prog;
   op_kind_e                               update_kind;
   logic                                   update_done;
-  logic                                   drop;
+  logic                                   drop_close;
+  logic                                   drop_late;
+  logic                                   drop_younger;
+  logic       [                1:0]       drop_close_count;
 
   logic                                   walk_slot_valid;
   logic       [      SlotW-1:0]           walk_slot;
@@ -192,7 +207,7 @@ module crl_match #(
   logic                                   auction_active_q;
 
   always_comb begin
-    for (int stage = 1; stage <= LastStage; stage++) begin
+    for (int stage = 0; stage <= LastStage; stage++) begin
       stage_valid[stage] = op_q[stage].valid;
       stage_ctx[stage]   = op_q[stage].ctx;
     end
@@ -201,45 +216,50 @@ module crl_match #(
   crl_match_sched #(
       .Cfg(Cfg)
   ) u_sched (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .enable_i         (top_init_done),
-      .slot_i           (phase_q == 2'd0),
-      .issue_valid_i    (issue_valid_i),
-      .issue_ready_o    (issue_ready_o),
-      .issue_i          (issue_i),
-      .rob_head_i       (rob_head_i),
-      .result_stall_i   (result_stall_i),
-      .stage_valid_i    (stage_valid),
-      .stage_ctx_i      (stage_ctx),
-      .stage4_kind_i    (op_q[4].kind),
-      .update_valid_i   (update_valid),
-      .update_ctx_i     (op_q[7].ctx),
-      .update_prog_i    (update_prog),
-      .update_kind_i    (update_kind),
-      .update_done_i    (update_done),
-      .update_auction_i (op_q[7].to_auction),
-      .drop_valid_i     (drop),
-      .drop_ctx_i       (op_q[3].ctx),
-      .walk_slot_valid_i(walk_slot_valid),
-      .walk_done_i      (walk_done),
-      .walk_pop_o       (walk_pop),
-      .walk_start_o     (walk_start),
-      .auction_start_o  (auction_start),
-      .auction_ctx_o    (auction_ctx),
-      .auction_finish_i (auction_finish),
-      .auction_park_i   (auction_park),
-      .auction_prog_i   (auction_prog),
-      .op_valid_o       (sched_valid),
-      .op_ctx_o         (sched_ctx),
-      .op_kind_o        (sched_kind),
-      .op_first_o       (sched_first),
-      .op_spec_o        (sched_spec),
-      .op_context_o     (sched_context),
-      .ctx_o            (ctx),
-      .finish_valid_o   (finish_valid_o),
-      .finish_o         (finish_o),
-      .book_idle_o      (book_idle_o)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .enable_i          (top_init_done),
+      .slot_i            (phase_q == 2'd3),
+      .issue_valid_i     (issue_valid_i),
+      .issue_ready_o     (issue_ready_o),
+      .issue_i           (issue_i),
+      .rob_head_i        (rob_head_i),
+      .result_stall_i    (result_stall_i),
+      .stage_valid_i     (stage_valid),
+      .stage_ctx_i       (stage_ctx),
+      .stage3_kind_i     (op_q[3].kind),
+      .stage7_kind_i     (op_q[7].kind),
+      .update_valid_i    (update_valid),
+      .update_ctx_i      (op_q[8].ctx),
+      .update_prog_i     (update_prog),
+      .update_kind_i     (update_kind),
+      .update_done_i     (update_done),
+      .update_auction_i  (op_q[8].to_auction),
+      .drop_valid_i      (drop_close),
+      .drop_ctx_i        (op_q[5].ctx),
+      .drop_count_i      (drop_close_count),
+      .drop_late_valid_i (drop_late && !drop_younger),
+      .drop_late_ctx_i   (op_q[1].ctx),
+      .walk_slot_valid_i (walk_slot_valid),
+      .walk_done_i       (walk_done),
+      .walk_pop_o        (walk_pop),
+      .walk_start_o      (walk_start),
+      .auction_start_o   (auction_start),
+      .auction_ctx_o     (auction_ctx),
+      .auction_finish_i  (auction_finish),
+      .auction_park_i    (auction_park),
+      .auction_prog_i    (auction_prog),
+      .op_valid_o        (sched_valid),
+      .op_ctx_o          (sched_ctx),
+      .op_kind_o         (sched_kind),
+      .op_first_o        (sched_first),
+      .op_spec_o         (sched_spec),
+      .op_follows_o      (sched_follows),
+      .op_context_o      (sched_context),
+      .ctx_o             (ctx),
+      .finish_valid_o    (finish_valid_o),
+      .finish_o          (finish_o),
+      .book_idle_o       (book_idle_o)
   );
 
   // ==========================================================================
@@ -288,11 +308,6 @@ module crl_match #(
     end
   end
 
-  logic                pipe_session_head_read;
-  logic [SessionW-1:0] pipe_session_head_index;
-  logic                pipe_session_next_read;
-  logic [   SlotW-1:0] pipe_session_next_index;
-
   crl_match_walk #(
       .Cfg(Cfg)
   ) u_walk (
@@ -302,13 +317,13 @@ module crl_match #(
       .session_i        (walk_session),
       .one_instrument_i (walk_one_instrument),
       .instrument_i     (walk_instrument),
-      .head_read_o      (pipe_session_head_read),
-      .head_index_o     (pipe_session_head_index),
+      .head_read_o      (session_head_read_o),
+      .head_index_o     (session_head_index_o),
       .head_valid_i     (session_head_valid_i),
       .head_i           (session_head_i),
       .head_instrument_i(session_head_instrument_i),
-      .next_read_o      (pipe_session_next_read),
-      .next_index_o     (pipe_session_next_index),
+      .next_read_o      (session_next_read_o),
+      .next_index_o     (session_next_index_o),
       .next_valid_i     (session_next_valid_i),
       .next_i           (session_next_i),
       .next_instrument_i(session_next_instrument_i),
@@ -317,11 +332,6 @@ module crl_match #(
       .pop_i            (walk_pop),
       .done_o           (walk_done)
   );
-
-  assign session_head_read_o  = pipe_session_head_read;
-  assign session_head_index_o = pipe_session_head_index;
-  assign session_next_read_o  = pipe_session_next_read;
-  assign session_next_index_o = pipe_session_next_index;
 
   // ==========================================================================
   // Pipeline requests, merged onto the RAM ports below
@@ -334,7 +344,6 @@ module crl_match #(
   logic                        pipe_order_req;
   logic                        pipe_order_we;
   logic            [SlotW-1:0] pipe_order_addr;
-  crl_order_t                  pipe_order_wdata;
   logic                        pipe_next_req;
   logic                        pipe_next_we;
   logic            [SlotW-1:0] pipe_next_addr;
@@ -345,12 +354,9 @@ module crl_match #(
   logic                        pipe_level_we;
   logic            [  InstW:0] pipe_level_row;
   logic            [TickW-1:0] pipe_level_tick;
-  crl_level_t                  pipe_level_wdata;
   logic                        pipe_bitmap_read;
   logic            [  InstW:0] pipe_bitmap_read_row;
   logic                        pipe_bitmap_write;
-  logic            [  InstW:0] pipe_bitmap_write_row;
-  bits_t                       pipe_bitmap_write_data;
   logic                        pipe_ffs_valid;
   bits_t                       pipe_ffs_low_bits;
   bits_t                       pipe_ffs_high_bits;
@@ -358,39 +364,16 @@ module crl_match #(
   crl_rob_result_t             pipe_result;
 
   // ==========================================================================
-  // c0: issue, instrument rows
-  // ==========================================================================
-
-  op_t                         op0;
-
-  always_comb begin
-    op0            = '0;
-    op0.valid      = sched_valid;
-    op0.spec       = sched_spec;
-    op0.first      = sched_first;
-    op0.ctx        = sched_ctx;
-    op0.kind       = sched_kind;
-    op0.chain      = sched_kind inside {OpFill, OpSweep, OpScan};
-    op0.instrument = sched_context.msg.instrument;
-    op0.agg        = sched_context.agg;
-    op0.slot       = (sched_kind == OpWalk) ? walk_slot : slot_of(sched_context.msg.order_id);
-    op0.prog       = sched_context.prog;
-  end
-
-  // ==========================================================================
-  // Write snoop of the instrument rows
+  // Snoops
   // ==========================================================================
 
   // Every op keeps its own copy of its instrument's dynamic row and top row
-  // from its read to its write at c8. A write by an older op in between
+  // from its read to its write at c10. A write by an older op in between
   // replaces the copy, so the copy ends as the youngest value.
-  logic                      snoop_now;
   logic                      snoop_last_q;
   logic          [InstW-1:0] snoop_last_index_q;
   crl_inst_dyn_t             snoop_last_dyn_q;
   top_t                      snoop_last_top_q;
-
-  assign snoop_now = pipe_dyn_write;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -399,8 +382,8 @@ module crl_match #(
       snoop_last_dyn_q   <= '0;
       snoop_last_top_q   <= '0;
     end else begin
-      snoop_last_q       <= snoop_now;
-      snoop_last_index_q <= op_q[8].instrument;
+      snoop_last_q       <= pipe_dyn_write;
+      snoop_last_index_q <= op_q[10].instrument;
       snoop_last_dyn_q   <= pipe_dyn_write_data;
       snoop_last_top_q   <= top_write_data;
     end
@@ -417,216 +400,400 @@ module crl_match #(
         out.top = snoop_last_top_q;
       end
     end
-    if (snoop_now && op_q[8].instrument == op.instrument) begin
+    if (pipe_dyn_write && op_q[10].instrument == op.instrument) begin
       out.dyn = pipe_dyn_write_data;
       out.top = top_write_data;
     end
     return out;
   endfunction
 
+  // A named op's links are read at c0, before the link writes of the ops
+  // issued 4 and 8 cycles ahead of it (its c5 and c1), so its copies take
+  // every write to its own slot until c8.
+  function automatic op_t snoop_links(input op_t op);
+    op_t out;
+    out = op;
+    if (is_named(op.kind) && op_q[9].valid) begin
+      if (op_q[9].next_we && op_q[9].next_addr == op.slot) begin
+        out.next_slot = op_q[9].next_data;
+        out.next_hit  = 1'b1;
+      end
+      if (op_q[9].prev_we && op_q[9].prev_addr == op.slot) begin
+        out.prev_slot = op_q[9].prev_data;
+        out.prev_hit  = 1'b1;
+      end
+    end
+    return out;
+  endfunction
+
+  // Search results land at c6 or c7 for a row read at c2, and at c8 or c9
+  // for a named op's row
+  function automatic op_t with_ffs(input op_t op, input int unsigned stage);
+    op_t out;
+    out = op;
+    if ((stage == FfsRowDone && searches_row(op.kind)) ||
+        (stage == FfsNamedDone && is_named(op.kind))) begin
+      out.low_found  = ffs_low_found_i;
+      out.low_tick   = ffs_low_index_i;
+      out.high_found = ffs_high_found_i;
+      out.high_tick  = ffs_high_index_i;
+    end
+    return out;
+  endfunction
+
   // ==========================================================================
-  // c1: named order read
+  // Pick: op_q[0]
   // ==========================================================================
 
-  op_t op_d2;
+  op_t op0;
 
   always_comb begin
-    op_d2 = snoop(op_q[1], op_q[1].kind != OpWalk);
+    op0            = '0;
+    op0.valid      = sched_valid;
+    op0.spec       = sched_spec;
+    op0.follows    = sched_follows;
+    op0.first      = sched_first;
+    op0.ctx        = sched_ctx;
+    op0.kind       = sched_kind;
+    op0.chain      = searches_row(sched_kind);
+    op0.instrument = sched_context.msg.instrument;
+    op0.agg        = sched_context.agg;
+    op0.slot       = (sched_kind == OpWalk) ? walk_slot : slot_of(sched_context.msg.order_id);
+    op0.prog       = sched_context.prog;
+    if (sched_follows) begin
+      op0.side = op_q[3].side;
+    end
   end
 
   // ==========================================================================
-  // c2: named-order check and op resolution
+  // c1: instrument rows, first-op resolution
   // ==========================================================================
 
-  op_t        op_resolved;
-  op_t        op_d3;
-  logic       named_ok;
-  crl_order_t row2;
+  op_t  op_c1;
+  op_t  op_resolved;
+  op_t  op_d2;
+  ctx_t ctx1;
+
+  assign ctx1 = ctx[op_q[1].ctx];
+  assign op_c1 = snoop(op_q[1], op_q[1].kind != OpWalk);
 
   crl_match_resolve #(
       .Cfg(Cfg)
   ) u_resolve (
-      .op_i         (op_q[2]),
+      .op_i (op_c1),
+      .ctx_i(ctx1),
+      .op_o (op_resolved)
+  );
+
+  // A speculative op issued 8 cycles after its predecessor sees the
+  // predecessor's outcome in the context here, at the predecessor's c9.
+  assign drop_late = op_q[1].valid && op_q[1].spec && !op_q[1].follows &&
+                    (ctx1.done || ctx1.next_kind != op_q[1].kind);
+
+  assign drop_younger = drop_close && op_q[1].valid && op_q[1].ctx == op_q[5].ctx;
+
+  always_comb begin
+    op_d2 = snoop_links(op_resolved);
+    if (drop_late || drop_younger) begin
+      op_d2.valid = 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // c2: named-order check, link data
+  // ==========================================================================
+
+  op_t        op_c2;
+  op_t        op_d3;
+  logic       named_ok;
+  crl_order_t row2;
+
+  // A sweep that empties the best bid has cancelled every bid, so its
+  // follower moves on to the best ask.
+  logic to_sells2;
+
+  assign to_sells2 = op_q[2].follows && op_q[2].kind == OpSweep && op_q[6].side == SideBuy &&
+                     !op_q[6].find && op_q[6].level.count == 16'd1 &&
+                     op_q[6].top.bid_valid && op_q[6].tick == op_q[6].top.bid_tick;
+
+  always_comb begin
+    op_c2 = op_q[2];
+    if (!op_q[2].next_hit) op_c2.next_slot = next_rdata_i;
+    if (!op_q[2].prev_hit) op_c2.prev_slot = prev_rdata_i;
+    if (to_sells2) op_c2.side = SideSell;
+    op_c2 = snoop(snoop_links(op_c2), 1'b0);
+  end
+
+  crl_match_named #(
+      .Cfg(Cfg)
+  ) u_named (
+      .op_i         (op_c2),
       .ctx_i        (ctx[op_q[2].ctx]),
       .order_rdata_i(order_rdata_i),
-      .op_o         (op_resolved),
+      .op_o         (op_d3),
       .named_ok_o   (named_ok),
       .row_o        (row2)
   );
 
+  // ==========================================================================
+  // c3: level tick of a follower
+  // ==========================================================================
+
+  // A speculative op issued 4 cycles after its predecessor reads its level
+  // before the predecessor's outcome. It stays on the predecessor's tick
+  // when the head order can leave the front of the queue without emptying
+  // the level, and otherwise takes the next tick of the predecessor's search.
+  op_t              pred7;
+  ctx_t             ctx7;
+  logic             keep_tick3;
+  logic [TickW-1:0] next_tick7;
+  logic [TickW-1:0] tick3;
+  op_t              op_d4;
+
+  assign pred7 = with_ffs(op_q[7], 7);
+  assign ctx7 = ctx[op_q[7].ctx];
+  assign next_tick7 = (pred7.side == SideSell || pred7.kind == OpSweep) ? pred7.low_tick :
+                      pred7.high_tick;
+
   always_comb begin
-    op_d3 = snoop(op_resolved, 1'b0);
+    unique case (pred7.kind)
+      OpFill:  keep_tick3 = (pred7.level.count > 16'd1) || (pred7.level.hidden != '0);
+      OpScan: begin
+        if (Cfg.EnStp && pred7.agg.stp_mode != StpNone && pred7.agg.stp_group != '0) begin
+          keep_tick3 = pred7.at_head ? (pred7.level.count > 16'd1) : (ctx7.prog.count > 32'd1);
+        end else begin
+          keep_tick3 = 1'b0;
+        end
+      end
+      default: keep_tick3 = !pred7.find && (pred7.level.count > 16'd1);
+    endcase
   end
 
-  // ==========================================================================
-  // c3: level and bitmap reads, speculative drop, link data
-  // ==========================================================================
-
-  op_t                  op_d4;
-  logic                 pred_at_c7;
-  logic     [TickW-1:0] tick3;
-  logic                 reads_level3;
-  crl_ctx_t             chain_prog3;
-
-  assign pred_at_c7 = op_q[7].valid && op_q[7].ctx == op_q[3].ctx;
-  assign chain_prog3 = pred_at_c7 ? update_prog : ctx[op_q[3].ctx].prog;
-  assign tick3 = op_q[3].chain ? chain_prog3.cursor_tick : op_q[3].tick;
-  assign drop        = op_q[3].valid && op_q[3].spec && pred_at_c7 &&
-                       (update_done || update_kind != op_q[3].kind ||
-                        (op_q[3].kind == OpSweep && update_prog.flags[FlagFind]));
-
-  assign reads_level3 = op_q[3].valid && !drop &&
-                        (op_q[3].kind inside {OpFill, OpPlace, OpScan, OpNamed, OpWalk, OpSweep});
+  always_comb begin
+    tick3 = op_q[3].tick;
+    if (op_q[3].follows) begin
+      if (op_q[3].side != pred7.side) begin
+        tick3 = pred7.top.ask_tick;
+      end else begin
+        tick3 = keep_tick3 ? pred7.tick : next_tick7;
+      end
+    end
+  end
 
   always_comb begin
-    op_d4      = snoop(op_q[3], op_q[3].kind == OpWalk);
+    op_d4      = snoop_links(snoop(op_q[3], op_q[3].kind == OpWalk));
     op_d4.tick = tick3;
-    if (drop) begin
-      op_d4.valid = 1'b0;
-    end
-    if (op_q[3].chain && op_q[3].kind == OpSweep) begin
-      op_d4.side = chain_prog3.flags[FlagSideSell] ? SideSell : SideBuy;
-      op_d4.find = chain_prog3.flags[FlagFind];
-    end
-
-    // Links of a named order, with the pending writes of the op four cycles ahead
-    op_d4.next_slot = next_rdata_i;
-    op_d4.prev_slot = prev_rdata_i;
-    if (op_q[7].valid && op_q[7].next_we && op_q[7].next_addr == op_q[3].slot) begin
-      op_d4.next_slot = op_q[7].next_data;
-    end
-    if (op_q[7].valid && op_q[7].prev_we && op_q[7].prev_addr == op_q[3].slot) begin
-      op_d4.prev_slot = op_q[7].prev_data;
-    end
   end
 
   // ==========================================================================
-  // c4: level and bitmap data, head order read, find-first-set
+  // c4: bitmap row of the op's side, search
   // ==========================================================================
 
   op_t   op_d5;
-  bits_t bits5_d;
-  bits_t bits5_q;
-  bits_t bits6_q;
-  logic  reads_order4;
-  logic  level_start4;
-  ctx_t  ctx4;
-
-  assign ctx4 = ctx[op_q[4].ctx];
-  assign level_start4 = op_q[4].chain ? ctx4.prog.flags[FlagLevelStart] : op_q[4].at_head;
-  assign bits5_d = bitmap_read_data_i;
-
-  assign reads_order4 = op_q[4].valid && !op_q[4].find &&
-                        ((op_q[4].kind == OpFill) || (op_q[4].kind == OpSweep) ||
-                         (op_q[4].kind == OpScan && Cfg.EnStp &&
-                          op_q[4].agg.stp_mode != StpNone && op_q[4].agg.stp_group != '0));
+  bits_t bits_q [5:9];
+  bits_t bits5;
 
   always_comb begin
-    op_d5        = snoop(op_q[4], 1'b0);
-    op_d5.level  = level_rdata_i;
-    op_d5.exists = bits5_d[op_q[4].tick[TickBits-1:0]];
-    if (op_q[4].kind inside {OpFill, OpScan, OpSweep}) begin
-      op_d5.at_head = (op_q[4].kind == OpFill) || level_start4;
-      op_d5.slot    = op_d5.at_head ? level_rdata_i.head : ctx4.prog.cursor_slot;
+    op_d5 = snoop_links(snoop(op_q[4], 1'b0));
+  end
+
+  // ==========================================================================
+  // c5: level entry, bypass, head slot, follower drop
+  // ==========================================================================
+
+  op_t        op_d6;
+  ctx_t       ctx5;
+  crl_level_t level5;
+  logic       level_hit5;
+  logic       bitmap_hit5;
+  logic       level_start5;
+
+  assign ctx5 = ctx[op_q[5].ctx];
+
+  assign level_hit5 = op_q[9].valid && op_q[9].level_we &&
+                      op_q[9].instrument == op_q[5].instrument && op_q[9].side == op_q[5].side &&
+                      op_q[9].tick == op_q[5].tick;
+  assign bitmap_hit5 = op_q[9].valid && op_q[9].bitmap_we &&
+                       op_q[9].instrument == op_q[5].instrument && op_q[9].side == op_q[5].side;
+  assign level5 = level_hit5 ? op_q[9].level : level_rdata_i;
+
+  always_comb begin
+    bits5 = is_named(op_q[5].kind) ? bitmap_read_data_i : bits_q[5];
+    if (bitmap_hit5) begin
+      bits5 = bits_q[9];
     end
   end
 
-  assign pipe_ffs_valid     = op_q[4].valid &&
-                              (op_q[4].kind inside {OpFill, OpNamed, OpWalk, OpSweep, OpScan});
-  assign pipe_ffs_low_bits = op_q[4].find ? bits5_d : bits5_d & above(op_q[4].tick);
-  assign pipe_ffs_high_bits = bits5_d & below(op_q[4].tick);
+  assign level_start5 = op_q[5].chain ? ctx5.prog.flags[FlagLevelStart] : op_q[5].at_head;
 
-  always_ff @(posedge clk_i) begin
-    bits5_q <= bits5_d;
-    bits6_q <= bits5_q;
+  // The predecessor's outcome is in the context from its c9, which is here
+  assign drop_close = op_q[5].valid && op_q[5].follows &&
+                     (ctx5.done || ctx5.next_kind != op_q[5].kind ||
+                      ctx5.prog.cursor_tick != op_q[5].tick ||
+                      (op_q[5].kind == OpSweep &&
+                       (ctx5.prog.flags[FlagFind] ||
+                        ctx5.prog.flags[FlagSideSell] != (op_q[5].side == SideSell))));
+
+  assign drop_close_count = drop_younger ? 2'd2 : 2'd1;
+
+  always_comb begin
+    op_d6        = snoop_links(snoop(op_q[5], 1'b0));
+    op_d6.level  = level5;
+    op_d6.exists = bits5[op_q[5].tick[TickBits-1:0]];
+    if (searches_row(op_q[5].kind)) begin
+      op_d6.at_head = (op_q[5].kind == OpFill) || level_start5;
+      op_d6.slot    = op_d6.at_head ? level5.head : ctx5.prog.cursor_slot;
+    end
+    if (drop_close) begin
+      op_d6.valid = 1'b0;
+    end
   end
 
   // ==========================================================================
-  // c5: head order data, next link read, fill and step decisions
+  // c6 and c7: head order read, named search
   // ==========================================================================
 
-  op_t                   op_d6;
-  crl_order_t            row5;
-  ctx_t                  ctx5;
-  logic       [QtyW-1:0] leaves5;
-  logic                  stp_hit5;
-  logic       [     1:0] action5;
+  op_t  op_d7;
+  op_t  op_d8;
+  logic reads_order6;
 
-  assign row5    = order_rdata_i;
-  assign ctx5    = ctx[op_q[5].ctx];
-  assign leaves5 = row5.visible + row5.hidden;
+  assign reads_order6 = op_q[6].valid && !op_q[6].find &&
+                        ((op_q[6].kind == OpFill) || (op_q[6].kind == OpSweep) ||
+                         (op_q[6].kind == OpScan && Cfg.EnStp &&
+                          op_q[6].agg.stp_mode != StpNone && op_q[6].agg.stp_group != '0));
+
+  always_comb begin
+    op_d7 = snoop_links(snoop(with_ffs(op_q[6], 6), 1'b0));
+    op_d8 = snoop_links(snoop(with_ffs(op_q[7], 7), 1'b0));
+  end
+
+  // Rows read at c2 enter the search at c4, named rows at c6
+  logic search_row4;
+  logic search_named6;
+
+  assign search_row4 = op_q[4].valid && searches_row(op_q[4].kind);
+  assign search_named6 = op_q[6].valid && is_named(op_q[6].kind);
+  assign pipe_ffs_valid = search_row4 || search_named6;
+
+  always_comb begin
+    if (search_named6) begin
+      pipe_ffs_low_bits  = bits_q[6] & above(op_q[6].tick);
+      pipe_ffs_high_bits = bits_q[6] & below(op_q[6].tick);
+    end else begin
+      pipe_ffs_low_bits  = op_q[4].find ? bitmap_read_data_i :
+                           bitmap_read_data_i & above(op_q[4].tick);
+      pipe_ffs_high_bits = bitmap_read_data_i & below(op_q[4].tick);
+    end
+
+    // A sweep has cancelled every bid below its tick, but the row read at c2
+    // can still hold the bit that the op 4 cycles ahead clears at c9.
+    if (!search_named6 && op_q[4].kind == OpSweep) begin
+      pipe_ffs_high_bits = '0;
+    end
+  end
+
+  // ==========================================================================
+  // c8: head order data, fill and self-trade arithmetic, writes, outcome
+  // ==========================================================================
+
+  op_t                   op8;
+  ctx_t                  ctx8;
+  crl_order_t            row8;
+  logic       [QtyW-1:0] leaves8;
+  logic                  stp_hit8;
+  logic       [     1:0] action8;
+
+  assign ctx8    = ctx[op_q[8].ctx];
+  assign row8    = order_rdata_i;
+  assign leaves8 = row8.visible + row8.hidden;
+
   if (Cfg.EnStp) begin : gen_stp
-    assign stp_hit5 = (op_q[5].agg.stp_mode != StpNone) && (op_q[5].agg.stp_group != '0) &&
-                      (row5.stp_group == op_q[5].agg.stp_group);
+    assign stp_hit8 = (op_q[8].agg.stp_mode != StpNone) && (op_q[8].agg.stp_group != '0) &&
+                      (row8.stp_group == op_q[8].agg.stp_group);
   end else begin : gen_no_stp
-    assign stp_hit5 = 1'b0;
+    assign stp_hit8 = 1'b0;
   end
 
   always_comb begin
-    action5 = ActFill;
-    if (stp_hit5) begin
-      unique case (op_q[5].agg.stp_mode)
-        StpCancelAggressor: action5 = ActAggressor;
-        StpDecrement: action5 = (ctx5.prog.remaining >= leaves5) ? ActRemove : ActReduce;
-        default: action5 = ActRemove;
+    action8 = ActFill;
+    if (stp_hit8) begin
+      unique case (op_q[8].agg.stp_mode)
+        StpCancelAggressor: action8 = ActAggressor;
+        StpDecrement: action8 = (ctx8.prog.remaining >= leaves8) ? ActRemove : ActReduce;
+        default: action8 = ActRemove;
       endcase
     end
   end
 
   always_comb begin
-    op_d6 = snoop(op_q[5], 1'b0);
-    if (op_q[5].kind inside {OpFill, OpSweep, OpScan}) begin
-      op_d6.row = row5;
+    op8 = with_ffs(op_q[8], 8);
+    if (searches_row(op_q[8].kind)) begin
+      op8.row = row8;
     end
-    op_d6.action   = action5;
-    op_d6.stp_both = stp_hit5 && op_q[5].agg.stp_mode == StpCancelBoth;
-    unique case (action5)
-      ActFill:   op_d6.fill_qty = min_qty(ctx5.prog.remaining, row5.visible);
-      ActRemove: op_d6.fill_qty = row5.visible;
-      default:   op_d6.fill_qty = '0;
+    op8.action   = action8;
+    op8.stp_both = stp_hit8 && op_q[8].agg.stp_mode == StpCancelBoth;
+    unique case (action8)
+      ActFill:   op8.fill_qty = min_qty(ctx8.prog.remaining, row8.visible);
+      ActRemove: op8.fill_qty = row8.visible;
+      default:   op8.fill_qty = '0;
     endcase
-    op_d6.own = (op_q[5].kind == OpSweep) ? (ctx5.msg.quantity[0] ||
-                                             row5.session == ctx5.msg.session) :
-                (row5.stp_group == op_q[5].agg.stp_group);
+    op8.own = (op_q[8].kind == OpSweep) ?
+              (ctx8.msg.quantity[0] || row8.session == ctx8.msg.session) :
+              (row8.stp_group == op_q[8].agg.stp_group);
   end
 
-  // ==========================================================================
-  // c6: writes of orders, levels and bitmaps; the result record
-  // ==========================================================================
-
-  op_t                     op6;
   op_t                     op_written;
-  op_t                     op_d7;
-  logic                    order_write6;
-  logic        [SlotW-1:0] order_addr6;
-  logic                    level_write6;
-  logic                    bitmap_write6;
-  logic                    has_result6;
-  crl_result_t             result6;
-
-  assign op6 = op_q[6];
+  op_t                     op_d9;
+  logic                    order_write8;
+  logic        [SlotW-1:0] order_addr8;
+  crl_order_t              order_wdata8;
+  logic                    level_write8;
+  crl_level_t              level_wdata8;
+  logic                    bitmap_write8;
+  bits_t                   bitmap_wdata8;
+  logic                    has_result8;
+  crl_result_t             result8;
 
   crl_match_write #(
       .Cfg(Cfg)
   ) u_write (
-      .op_i          (op6),
-      .ctx_i         (ctx[op6.ctx]),
+      .op_i          (op8),
+      .ctx_i         (ctx8),
       .next_i        (next_rdata_i),
-      .bits_i        (bits6_q),
+      .bits_i        (bits_q[8]),
       .op_o          (op_written),
-      .order_write_o (order_write6),
-      .order_addr_o  (order_addr6),
-      .order_wdata_o (pipe_order_wdata),
-      .level_write_o (level_write6),
-      .level_wdata_o (pipe_level_wdata),
-      .bitmap_write_o(bitmap_write6),
-      .bitmap_wdata_o(pipe_bitmap_write_data),
-      .result_valid_o(has_result6),
-      .result_o      (result6)
+      .order_write_o (order_write8),
+      .order_addr_o  (order_addr8),
+      .order_wdata_o (order_wdata8),
+      .level_write_o (level_write8),
+      .level_wdata_o (level_wdata8),
+      .bitmap_write_o(bitmap_write8),
+      .bitmap_wdata_o(bitmap_wdata8),
+      .result_valid_o(has_result8),
+      .result_o      (result8)
   );
 
+  crl_match_outcome #(
+      .Cfg(Cfg)
+  ) u_outcome (
+      .op_i         (op_written),
+      .ctx_i        (ctx8),
+      .update_prog_o(update_prog),
+      .update_kind_o(update_kind),
+      .update_done_o(update_done)
+  );
+
+  assign update_valid = op_q[8].valid;
+
+  // The order and level fields carry the write data from here on
   always_comb begin
-    op_d7 = snoop(op_written, 1'b0);
+    op_d9            = snoop(op_written, 1'b0);
+    op_d9.row        = order_wdata8;
+    op_d9.level      = level_wdata8;
+    op_d9.order_we   = order_write8;
+    op_d9.order_addr = order_addr8;
+    op_d9.level_we   = level_write8;
+    op_d9.bitmap_we  = bitmap_write8;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -634,96 +801,61 @@ module crl_match #(
       pipe_result_valid <= 1'b0;
       pipe_result       <= '0;
     end else begin
-      pipe_result_valid <= has_result6;
-      if (has_result6) begin
-        pipe_result.rob_index <= ctx[op6.ctx].msg.rob_index;
-        pipe_result.result    <= result6;
+      pipe_result_valid <= op_q[8].valid && has_result8;
+      if (has_result8) begin
+        pipe_result.rob_index <= ctx8.msg.rob_index;
+        pipe_result.result    <= result8;
       end
     end
   end
 
-
   // ==========================================================================
-  // c7: link writes, find-first-set result, outcome
+  // c9: writes, new best ticks
   // ==========================================================================
 
-  op_t              op7;
-  top_t             top7;
-  logic             low_found7;
-  logic [TickW-1:0] low_tick7;
-  logic             high_found7;
-  logic [TickW-1:0] high_tick7;
+  op_t  op_d10;
+  top_t top9;
 
-  assign op7 = op_q[7];
-
-  if (FfsLatency == 2) begin : gen_ffs_early
-    logic             low_found_q;
-    logic [TickW-1:0] low_tick_q;
-    logic             high_found_q;
-    logic [TickW-1:0] high_tick_q;
-
-    always_ff @(posedge clk_i) begin
-      low_found_q  <= ffs_low_found_i;
-      low_tick_q   <= ffs_low_index_i;
-      high_found_q <= ffs_high_found_i;
-      high_tick_q  <= ffs_high_index_i;
-    end
-
-    assign low_found7  = low_found_q;
-    assign low_tick7   = low_tick_q;
-    assign high_found7 = high_found_q;
-    assign high_tick7  = high_tick_q;
-  end else begin : gen_ffs_late
-    assign low_found7  = ffs_low_found_i;
-    assign low_tick7   = ffs_low_index_i;
-    assign high_found7 = ffs_high_found_i;
-    assign high_tick7  = ffs_high_index_i;
-  end
-
-  crl_match_outcome #(
-      .Cfg(Cfg)
-  ) u_outcome (
-      .op_i         (op7),
-      .ctx_i        (ctx[op7.ctx]),
-      .low_found_i  (low_found7),
-      .low_tick_i   (low_tick7),
-      .high_found_i (high_found7),
-      .high_tick_i  (high_tick7),
-      .top_o        (top7),
-      .update_prog_o(update_prog),
-      .update_kind_o(update_kind),
-      .update_done_o(update_done)
+  crl_match_best u_best (
+      .op_i (with_ffs(op_q[9], 9)),
+      .top_o(top9)
   );
 
-  assign update_valid = op7.valid;
-
+  always_comb begin
+    op_d10     = snoop(op_q[9], 1'b0);
+    op_d10.top = top9;
+  end
 
   // ==========================================================================
   // Stage registers
   // ==========================================================================
 
-  op_t op_d8;
-
-  always_comb begin
-    op_d8     = snoop(op_q[7], 1'b0);
-    op_d8.top = top7;
+  always_ff @(posedge clk_i) begin
+    bits_q[5] <= bitmap_read_data_i;
+    bits_q[6] <= bits5;
+    bits_q[7] <= bits_q[6];
+    bits_q[8] <= bits_q[7];
+    bits_q[9] <= bitmap_wdata8;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int stage = 1; stage <= LastStage; stage++) begin
+      for (int stage = 0; stage <= LastStage; stage++) begin
         op_q[stage] <= '0;
       end
     end else begin
-      op_q[1] <= op0;
-      op_q[2] <= op_d2;
-      op_q[3] <= op_d3;
-      op_q[4] <= op_d4;
-      op_q[5] <= op_d5;
-      op_q[6] <= op_d6;
-      op_q[7] <= op_d7;
-      op_q[8] <= op_d8;
-      op_q[9] <= op_q[8];
+      op_q[0]  <= op0;
+      op_q[1]  <= snoop(op_q[0], 1'b0);
+      op_q[2]  <= op_d2;
+      op_q[3]  <= op_d3;
+      op_q[4]  <= op_d4;
+      op_q[5]  <= op_d5;
+      op_q[6]  <= op_d6;
+      op_q[7]  <= op_d7;
+      op_q[8]  <= op_d8;
+      op_q[9]  <= op_d9;
+      op_q[10] <= op_d10;
+      op_q[11] <= op_q[10];
     end
   end
 
@@ -731,111 +863,90 @@ module crl_match #(
   // RAM requests of the pipeline
   // ==========================================================================
 
-  logic named_read1;
+  logic named_read0;
+  logic reads_bitmap2;
+  logic reads_bitmap3;
+  logic reads_level3;
+  logic writes9;
 
-  assign named_read1 = op_q[1].valid && slot_in_range(
-      op_q[1].slot
-  ) && (op_q[1].kind inside {OpNamed, OpWalk} || op_q[1].agg.modify);
+  assign named_read0 = op_q[0].valid && is_named(op_q[0].kind) && slot_in_range(op_q[0].slot);
+  assign reads_bitmap2 = op_q[2].valid && (op_q[2].kind inside {OpFill, OpPlace, OpScan, OpSweep});
+  assign reads_bitmap3 = op_q[3].valid && is_named(op_q[3].kind);
+  assign reads_level3 = op_q[3].valid && !op_q[3].find &&
+                        (op_q[3].kind inside {OpFill, OpPlace, OpScan, OpNamed, OpWalk, OpSweep});
+  assign writes9 = op_q[9].valid;
 
   always_comb begin
     // Instrument rows: c0, or c2 for a walked order
-    pipe_dyn_read       = 1'b0;
-    pipe_dyn_read_index = op0.instrument;
-    top_read            = 1'b0;
-    top_read_index      = op0.instrument;
-    if (op0.valid && op0.kind != OpWalk) begin
-      pipe_dyn_read = 1'b1;
-      top_read      = 1'b1;
-    end
+    pipe_dyn_read       = op_q[0].valid && op_q[0].kind != OpWalk;
+    pipe_dyn_read_index = op_q[0].instrument;
     if (op_q[2].valid && op_q[2].kind == OpWalk && named_ok) begin
       pipe_dyn_read       = 1'b1;
       pipe_dyn_read_index = row2.instrument;
-      top_read            = 1'b1;
-      top_read_index      = row2.instrument;
     end
+    top_read       = pipe_dyn_read;
+    top_read_index = pipe_dyn_read_index;
 
-    pipe_dyn_write      = op_q[8].valid && op_q[8].dyn_we;
-    top_write           = op_q[8].valid && op_q[8].top_we;
-    top_write_index     = op_q[8].instrument;
-    top_write_data      = op_q[8].top;
-    pipe_dyn_write_data = op_q[8].dyn;
-    if (op_q[8].kind == OpDyn) begin
-      unique case (ctx[op_q[8].ctx].msg.kind)
-        BkState: pipe_dyn_write_data.state = ctx[op_q[8].ctx].msg.state;
+    // Instrument rows written at c10
+    pipe_dyn_write      = op_q[10].valid && op_q[10].dyn_we;
+    top_write           = op_q[10].valid && op_q[10].top_we;
+    top_write_index     = op_q[10].instrument;
+    top_write_data      = op_q[10].top;
+    pipe_dyn_write_data = op_q[10].dyn;
+    if (op_q[10].kind == OpDyn) begin
+      unique case (ctx[op_q[10].ctx].msg.kind)
+        BkState: pipe_dyn_write_data.state = ctx[op_q[10].ctx].msg.state;
         BkRefPrice: begin
           pipe_dyn_write_data.ref_valid = 1'b1;
-          pipe_dyn_write_data.ref_tick  = ctx[op_q[8].ctx].msg.tick;
-          pipe_dyn_write_data.ref_price = ctx[op_q[8].ctx].msg.price;
+          pipe_dyn_write_data.ref_tick  = ctx[op_q[10].ctx].msg.tick;
+          pipe_dyn_write_data.ref_price = ctx[op_q[10].ctx].msg.price;
         end
         default: ;
       endcase
     end else begin
       pipe_dyn_write_data.book_changed = 1'b1;
-      if (op_q[8].trade) begin
-        pipe_dyn_write_data.last_price = op_q[8].row.price;
+      if (op_q[10].trade) begin
+        pipe_dyn_write_data.last_price = op_q[10].row.price;
       end
     end
 
-    // Order data: c1 named, c4 head or cursor, c6 write
-    pipe_order_req  = 1'b0;
-    pipe_order_we   = 1'b0;
-    pipe_order_addr = op_q[1].slot;
-    if (named_read1) begin
-      pipe_order_req = 1'b1;
+    // Order data: c0 named, c6 head or cursor, c9 write
+    pipe_order_req  = named_read0 || reads_order6 || (writes9 && op_q[9].order_we);
+    pipe_order_we   = writes9 && op_q[9].order_we;
+    pipe_order_addr = op_q[0].slot;
+    if (reads_order6) begin
+      pipe_order_addr = op_q[6].slot;
     end
-    if (reads_order4) begin
-      pipe_order_req  = 1'b1;
-      pipe_order_addr = op_d5.slot;
-    end
-    if (order_write6) begin
-      pipe_order_req  = 1'b1;
-      pipe_order_we   = 1'b1;
-      pipe_order_addr = order_addr6;
+    if (pipe_order_we) begin
+      pipe_order_addr = op_q[9].order_addr;
     end
 
-    // Links: c2 named reads, c5 next of the head, c7 writes
-    pipe_next_req  = 1'b0;
-    pipe_next_we   = 1'b0;
-    pipe_next_addr = op_q[2].slot;
-    pipe_prev_req  = 1'b0;
-    pipe_prev_we   = 1'b0;
-    pipe_prev_addr = op_q[2].slot;
-    if (op_q[2].valid && (op_q[2].kind inside {OpNamed, OpWalk}) && slot_in_range(
-            op_q[2].slot
-        )) begin
-      pipe_next_req = 1'b1;
-      pipe_prev_req = 1'b1;
+    // Links: c0 named, c6 next of the head, c9 writes
+    pipe_next_req  = named_read0 || reads_order6 || (writes9 && op_q[9].next_we);
+    pipe_next_we   = writes9 && op_q[9].next_we;
+    pipe_next_addr = op_q[0].slot;
+    if (reads_order6) begin
+      pipe_next_addr = op_q[6].slot;
     end
-    if (op_q[5].valid && (op_q[5].kind inside {OpFill, OpSweep, OpScan}) && !op_q[5].find) begin
-      pipe_next_req  = 1'b1;
-      pipe_next_addr = op_q[5].slot;
+    if (pipe_next_we) begin
+      pipe_next_addr = op_q[9].next_addr;
     end
-    if (op7.valid && op7.next_we) begin
-      pipe_next_req  = 1'b1;
-      pipe_next_we   = 1'b1;
-      pipe_next_addr = op7.next_addr;
-    end
-    if (op7.valid && op7.prev_we) begin
-      pipe_prev_req  = 1'b1;
-      pipe_prev_we   = 1'b1;
-      pipe_prev_addr = op7.prev_addr;
-    end
+    pipe_prev_req  = named_read0 || (writes9 && op_q[9].prev_we);
+    pipe_prev_we   = writes9 && op_q[9].prev_we;
+    pipe_prev_addr = pipe_prev_we ? op_q[9].prev_addr : op_q[0].slot;
 
-    // Level entries and bitmap rows: c3 reads, c6 writes
-    pipe_level_req        = reads_level3 && !(op_q[3].kind == OpSweep && op_d4.find);
-    pipe_level_we         = 1'b0;
-    pipe_level_row        = {op_q[3].instrument, op_d4.side};
-    pipe_level_tick       = tick3;
-    pipe_bitmap_read      = reads_level3;
-    pipe_bitmap_read_row  = {op_q[3].instrument, op_d4.side};
-    pipe_bitmap_write     = bitmap_write6;
-    pipe_bitmap_write_row = {op6.instrument, op6.side};
-    if (level_write6) begin
-      pipe_level_req  = 1'b1;
-      pipe_level_we   = 1'b1;
-      pipe_level_row  = {op6.instrument, op6.side};
-      pipe_level_tick = op6.tick;
-    end
+    // Level entries: c3 read, c9 write
+    pipe_level_we   = writes9 && op_q[9].level_we;
+    pipe_level_req  = reads_level3 || pipe_level_we;
+    pipe_level_row  = pipe_level_we ? {op_q[9].instrument, op_q[9].side} :
+                                      {op_q[3].instrument, op_q[3].side};
+    pipe_level_tick = pipe_level_we ? op_q[9].tick : tick3;
+
+    // Bitmap rows: c2 read, c3 named read, c9 write
+    pipe_bitmap_read     = reads_bitmap2 || reads_bitmap3;
+    pipe_bitmap_read_row = reads_bitmap3 ? {op_q[3].instrument, op_q[3].side} :
+                                           {op_q[2].instrument, op_c2.side};
+    pipe_bitmap_write    = writes9 && op_q[9].bitmap_we;
   end
 
   // ==========================================================================
@@ -994,34 +1105,35 @@ module crl_match #(
     dyn_read_o          = pipe_dyn_read | aux_dyn_read;
     dyn_read_index_o    = auction_active_q ? aux_dyn_read_index : pipe_dyn_read_index;
     dyn_write_o         = pipe_dyn_write | aux_dyn_write;
-    dyn_write_index_o   = auction_active_q ? ctx[auction_ctx].msg.instrument : op_q[8].instrument;
+    dyn_write_index_o   = auction_active_q ? ctx[auction_ctx].msg.instrument : op_q[10].instrument;
     dyn_write_data_o    = auction_active_q ? aux_dyn_write_data : pipe_dyn_write_data;
 
     order_req_o         = pipe_order_req | aux_order_req;
     order_we_o          = auction_active_q ? aux_order_we : pipe_order_we;
     order_addr_o        = auction_active_q ? aux_order_addr : pipe_order_addr;
-    order_wdata_o       = auction_active_q ? aux_order_wdata : pipe_order_wdata;
+    order_wdata_o       = auction_active_q ? aux_order_wdata : op_q[9].row;
 
     next_req_o          = pipe_next_req | aux_next_req;
     next_we_o           = auction_active_q ? 1'b0 : pipe_next_we;
     next_addr_o         = auction_active_q ? aux_next_addr : pipe_next_addr;
-    next_wdata_o        = op7.next_data;
+    next_wdata_o        = op_q[9].next_data;
     prev_req_o          = pipe_prev_req;
     prev_we_o           = pipe_prev_we;
     prev_addr_o         = pipe_prev_addr;
-    prev_wdata_o        = op7.prev_data;
+    prev_wdata_o        = op_q[9].prev_data;
 
     level_req_o         = pipe_level_req | aux_level_req;
     level_we_o          = auction_active_q ? aux_level_we : pipe_level_we;
     level_row_o         = auction_active_q ? aux_level_row : pipe_level_row;
     level_tick_o        = auction_active_q ? aux_level_tick : pipe_level_tick;
-    level_wdata_o       = auction_active_q ? aux_level_wdata : pipe_level_wdata;
+    level_wdata_o       = auction_active_q ? aux_level_wdata : op_q[9].level;
 
     bitmap_read_o       = pipe_bitmap_read | aux_bitmap_read;
     bitmap_read_row_o   = auction_active_q ? aux_bitmap_read_row : pipe_bitmap_read_row;
     bitmap_write_o      = pipe_bitmap_write | aux_bitmap_write;
-    bitmap_write_row_o  = auction_active_q ? aux_bitmap_write_row : pipe_bitmap_write_row;
-    bitmap_write_data_o = auction_active_q ? aux_bitmap_write_data : pipe_bitmap_write_data;
+    bitmap_write_row_o  = auction_active_q ? aux_bitmap_write_row :
+                                           {op_q[9].instrument, op_q[9].side};
+    bitmap_write_data_o = auction_active_q ? aux_bitmap_write_data : bits_q[9];
 
     ffs_low_valid_o     = pipe_ffs_valid | (aux_ffs_valid & ~aux_ffs_highest);
     ffs_low_bits_o      = auction_active_q ? aux_ffs_bits : pipe_ffs_low_bits;
@@ -1044,57 +1156,70 @@ module crl_match #(
 
   // Fields of the wide structs that the stages here do not read
   logic unused_fields;
-  assign unused_fields = ^{sched_context, row2, chain_prog3, ctx4, ctx5};
+  assign unused_fields = ^{sched_context, ctx5, ctx7, pred7, row2, op_q[11]};
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Fixed offsets keep every single-ported RAM at one access per cycle
+  // Fixed offsets keep every single-ported array at one access per cycle
   a_order_one_op :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {named_read1, reads_order4, order_write6}
+      {named_read0, reads_order6, writes9 && op_q[9].order_we}
   ));
 
   a_next_one_op :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {
-        op_q[2].valid && (op_q[2].kind inside {OpNamed, OpWalk}),
-        op_q[5].valid && (op_q[5].kind inside {OpFill, OpSweep, OpScan}),
-        op7.valid && op7.next_we
-      }
+      {named_read0, reads_order6, writes9 && op_q[9].next_we}
   ));
 
   a_prev_one_op :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {op_q[2].valid && (op_q[2].kind inside {OpNamed, OpWalk}), op7.valid && op7.prev_we}
+      {named_read0, writes9 && op_q[9].prev_we}
   ));
 
   a_level_one_op :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({reads_level3, level_write6}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {reads_level3, writes9 && op_q[9].level_we}
+  ));
 
   a_bitmap_one_op :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({reads_level3, bitmap_write6}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {reads_bitmap2, reads_bitmap3, writes9 && op_q[9].bitmap_we}
+  ));
 
   a_dyn_read_one_op :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(op0.valid && op0.kind != OpWalk && op_q[2].valid && op_q[2].kind == OpWalk));
+      !(op_q[0].valid && op_q[0].kind != OpWalk && op_q[2].valid && op_q[2].kind == OpWalk));
+
+  a_one_search_input :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(search_row4 && search_named6));
 
   a_no_pipe_during_auction :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      auction_active_q |-> !(|stage_valid) && !op0.valid);
+      auction_active_q |-> !(|stage_valid));
 
-  a_spec_has_pred :
+  a_follower_has_pred :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      op_q[3].valid && op_q[3].spec |-> pred_at_c7);
+      op_q[3].valid && op_q[3].follows |->
+      op_q[7].valid && op_q[7].ctx == op_q[3].ctx && op_q[7].kind == op_q[3].kind);
+
+  // A named row read at c0 misses the order writes at its c1 and c5
+  a_named_read_no_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(op_q[9].valid && op_q[9].order_we &&
+        ((op_q[1].valid && is_named(op_q[1].kind) && op_q[1].ctx == op_q[9].ctx &&
+          op_q[1].slot == op_q[9].order_addr) ||
+         (op_q[5].valid && is_named(op_q[5].kind) && op_q[5].ctx == op_q[9].ctx &&
+          op_q[5].slot == op_q[9].order_addr))));
 
   a_one_result :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(pipe_result_valid && aux_result_valid));
 
   a_fill_level_not_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      op6.valid && op6.kind == OpFill |-> op6.level.count != '0);
+      op_q[8].valid && op_q[8].kind == OpFill |-> op_q[8].level.count != '0);
 `endif
 
 endmodule

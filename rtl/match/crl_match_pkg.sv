@@ -13,13 +13,13 @@ package crl_match_pkg;
 
   localparam int unsigned NumContexts = 3;
   localparam int unsigned CtxW = 2;
-  localparam int unsigned LastStage = 9;
+  localparam int unsigned LastStage = 11;
 
   // --------------------------------------------------------------------------
   // Op kinds
   // --------------------------------------------------------------------------
 
-  // OpHead resolves at c2 into one of fill, place, remainder, reject, scan or
+  // OpHead resolves at c1 into one of fill, place, remainder, reject, scan or
   // scan end, from the trading state and the best opposite tick.
   typedef enum logic [3:0] {
     OpNone,
@@ -114,6 +114,7 @@ package crl_match_pkg;
   typedef struct packed {
     logic             valid;
     logic             spec;
+    logic             follows;
     logic             first;
     logic [CtxW-1:0]  ctx;
     op_kind_e         kind;
@@ -127,6 +128,12 @@ package crl_match_pkg;
     logic             at_head;
     logic [SlotW-1:0] prev_slot;
     logic [SlotW-1:0] next_slot;
+    logic             prev_hit;
+    logic             next_hit;
+    logic             low_found;
+    logic [TickW-1:0] low_tick;
+    logic             high_found;
+    logic [TickW-1:0] high_tick;
     crl_order_t       row;
     crl_level_t       level;
     crl_inst_dyn_t    dyn;
@@ -150,6 +157,10 @@ package crl_match_pkg;
     logic             prev_we;
     logic [SlotW-1:0] prev_addr;
     logic [SlotW-1:0] prev_data;
+    logic             order_we;
+    logic [SlotW-1:0] order_addr;
+    logic             level_we;
+    logic             bitmap_we;
     logic             top_we;
     logic             dyn_we;
   } op_t;

@@ -18,12 +18,13 @@ module crl_match_sched #(
     input  logic                [crl_pkg::RobW-1:0] rob_head_i,
     input  logic                                    result_stall_i,
 
-    // Ops in flight, stages 1 to 9
-    input logic [crl_match_pkg::LastStage:1] stage_valid_i,
-    input logic [crl_match_pkg::LastStage:1][crl_match_pkg::CtxW-1:0] stage_ctx_i,
-    input crl_match_pkg::op_kind_e stage4_kind_i,
+    // Ops in flight, stages 0 to 11
+    input logic [crl_match_pkg::LastStage:0] stage_valid_i,
+    input logic [crl_match_pkg::LastStage:0][crl_match_pkg::CtxW-1:0] stage_ctx_i,
+    input crl_match_pkg::op_kind_e stage3_kind_i,
+    input crl_match_pkg::op_kind_e stage7_kind_i,
 
-    // Outcome of the op at c7
+    // Outcome of the op at c8
     input logic                                              update_valid_i,
     input logic                    [crl_match_pkg::CtxW-1:0] update_ctx_i,
     input crl_pkg::crl_ctx_t                                 update_prog_i,
@@ -31,9 +32,12 @@ module crl_match_sched #(
     input logic                                              update_done_i,
     input logic                                              update_auction_i,
 
-    // Speculative op dropped at c3
+    // Speculative ops dropped, with the younger ops of their message
     input logic                           drop_valid_i,
     input logic [crl_match_pkg::CtxW-1:0] drop_ctx_i,
+    input logic [                    1:0] drop_count_i,
+    input logic                           drop_late_valid_i,
+    input logic [crl_match_pkg::CtxW-1:0] drop_late_ctx_i,
 
     // Session walker
     input  logic walk_slot_valid_i,
@@ -48,12 +52,13 @@ module crl_match_sched #(
     input  logic                                        auction_park_i,
     input  crl_pkg::crl_ctx_t                           auction_prog_i,
 
-    // Op issued this cycle (c0)
+    // Op picked this cycle, at c0 in the next
     output logic                                              op_valid_o,
     output logic                    [crl_match_pkg::CtxW-1:0] op_ctx_o,
     output crl_match_pkg::op_kind_e                           op_kind_o,
     output logic                                              op_first_o,
     output logic                                              op_spec_o,
+    output logic                                              op_follows_o,
     output crl_match_pkg::ctx_t                               op_context_o,
 
     output crl_match_pkg::ctx_t [crl_match_pkg::NumContexts-1:0] ctx_o,
@@ -84,7 +89,8 @@ module crl_match_sched #(
   logic [NumContexts-1:0] is_head;
   logic [NumContexts-1:0] credit;
   logic [NumContexts-1:0] busy_early;
-  logic [NumContexts-1:0] at_stage4;
+  logic [NumContexts-1:0] at_stage3;
+  logic [NumContexts-1:0] at_stage7;
   logic [NumContexts-1:0] younger_than_end;
 
   always_comb begin
@@ -93,13 +99,14 @@ module crl_match_sched #(
       credit[index] = is_head[index] ? !result_stall_i : (ctx_q[index].ops < 2'd2);
       busy_early[index] = 1'b0;
       younger_than_end[index] = 1'b0;
-      for (int stage = 1; stage <= LastStage; stage++) begin
+      for (int stage = 0; stage <= LastStage; stage++) begin
         if (stage_valid_i[stage] && stage_ctx_i[stage] == ctx_index_t'(index)) begin
-          if (stage <= 7) busy_early[index] = 1'b1;
+          if (stage <= 8) busy_early[index] = 1'b1;
           if (stage < LastStage) younger_than_end[index] = 1'b1;
         end
       end
-      at_stage4[index] = stage_valid_i[4] && stage_ctx_i[4] == ctx_index_t'(index);
+      at_stage3[index] = stage_valid_i[3] && stage_ctx_i[3] == ctx_index_t'(index);
+      at_stage7[index] = stage_valid_i[7] && stage_ctx_i[7] == ctx_index_t'(index);
     end
   end
 
@@ -107,8 +114,21 @@ module crl_match_sched #(
   // Candidates
   // --------------------------------------------------------------------------
 
+  // A context whose last op reaches c11 in a pick cycle ends there, so the
+  // pick in that cycle can already give it to a new message.
+  logic       [NumContexts-1:0] ending;
+
+  always_comb begin
+    for (int index = 0; index < NumContexts; index++) begin
+      ending[index] = stage_valid_i[LastStage] && stage_ctx_i[LastStage] == ctx_index_t'(index) &&
+                      !younger_than_end[index] && !ctx_q[index].auction &&
+                      (ctx_q[index].done || (!is_head[index] && ctx_q[index].ops == 2'd2));
+    end
+  end
+
   logic       [NumContexts-1:0] known_ready;
   logic       [NumContexts-1:0] spec_ready;
+  logic       [NumContexts-1:0] spec_follows;
   logic       [NumContexts-1:0] walk_ready;
   logic                         auction_hold;
   logic                         any_free;
@@ -120,7 +140,7 @@ module crl_match_sched #(
     free_index   = '0;
     for (int index = NumContexts - 1; index >= 0; index--) begin
       if (ctx_q[index].valid && ctx_q[index].auction) auction_hold = 1'b1;
-      if (!ctx_q[index].valid) begin
+      if (!ctx_q[index].valid || ending[index]) begin
         any_free   = 1'b1;
         free_index = ctx_index_t'(index);
       end
@@ -139,12 +159,14 @@ module crl_match_sched #(
           !walks_session(ctx_q[index].msg.kind, ctx_q[index].msg.quantity[0]) &&
           ctx_q[index].known && !busy_early[index];
 
+      // Picks fall on c3, c7 and c11 of the ops in flight, so the youngest
+      // op of a message sits at stage 3 or stage 7.
+      spec_follows[index] = at_stage3[index];
       spec_ready[index] = running &&
-          !walks_session(ctx_q[index].msg.kind, ctx_q[index].msg.quantity[0]) && at_stage4[index] &&
-          (stage4_kind_i inside {OpFill, OpSweep, OpScan}) &&
-          !(stage_valid_i[1] && stage_ctx_i[1] == ctx_index_t'(index)) &&
-          !(stage_valid_i[2] && stage_ctx_i[2] == ctx_index_t'(index)) &&
-          !(stage_valid_i[3] && stage_ctx_i[3] == ctx_index_t'(index));
+          !walks_session(ctx_q[index].msg.kind, ctx_q[index].msg.quantity[0]) &&
+          ((at_stage3[index] && (stage3_kind_i inside {OpFill, OpSweep, OpScan})) ||
+           (!at_stage3[index] && at_stage7[index] &&
+            (stage7_kind_i inside {OpFill, OpSweep, OpScan})));
     end
   end
 
@@ -271,6 +293,7 @@ module crl_match_sched #(
     op_kind_o    = ctx_q[pick_index].next_kind;
     op_first_o   = 1'b0;
     op_spec_o    = 1'b0;
+    op_follows_o    = 1'b0;
     op_context_o = ctx_q[pick_index];
     unique case (pick)
       PickKnown: op_valid_o = 1'b1;
@@ -286,8 +309,9 @@ module crl_match_sched #(
       end
       PickSpec: begin
         op_valid_o = 1'b1;
-        op_kind_o  = stage4_kind_i;
+        op_kind_o  = spec_follows[pick_index] ? stage3_kind_i : stage7_kind_i;
         op_spec_o  = 1'b1;
+        op_follows_o  = spec_follows[pick_index];
       end
       default:   op_valid_o = 1'b0;
     endcase
@@ -297,28 +321,17 @@ module crl_match_sched #(
   // Context updates
   // ==========================================================================
 
-  // The op at c9 ends the message or parks it when no younger op of its
+  // The op at c11 ends the message or parks it when no younger op of its
   // message is in flight.
-  logic       end_valid;
   ctx_index_t end_index;
   logic       end_finish;
   logic       end_park;
 
-  assign end_valid = stage_valid_i[LastStage];
   assign end_index = stage_ctx_i[LastStage];
 
-  always_comb begin
-    end_finish = 1'b0;
-    end_park   = 1'b0;
-    if (end_valid && !younger_than_end[end_index] && !ctx_q[end_index].auction) begin
-      if (ctx_q[end_index].done) begin
-        end_finish = 1'b1;
-      end else if (!is_head[end_index] && ctx_q[end_index].ops == 2'd2 &&
-                   !(pick != PickNone && pick_index == end_index)) begin
-        end_park = 1'b1;
-      end
-    end
-  end
+  // A message that parks has no credit, so the pick never continues it
+  assign end_finish = ending[end_index] && ctx_q[end_index].done;
+  assign end_park   = ending[end_index] && !ctx_q[end_index].done;
 
   logic auction_active_q;
 
@@ -342,7 +355,7 @@ module crl_match_sched #(
         end
       end
 
-      // Outcome at c7
+      // Outcome at c8
       if (update_valid_i) begin
         ctx_q[update_ctx_i].prog      <= update_prog_i;
         ctx_q[update_ctx_i].next_kind <= update_kind_i;
@@ -351,13 +364,18 @@ module crl_match_sched #(
         ctx_q[update_ctx_i].auction   <= update_auction_i;
       end
 
-      // A dropped speculative op gives its place back
+      // Dropped speculative ops give their places back
       if (drop_valid_i) begin
-        ctx_q[drop_ctx_i].ops <= ctx_q[drop_ctx_i].ops - 2'd1;
+        ctx_q[drop_ctx_i].ops <= (ctx_q[drop_ctx_i].ops > drop_count_i) ?
+                                 ctx_q[drop_ctx_i].ops - drop_count_i : 2'd0;
+      end
+      if (drop_late_valid_i) begin
+        ctx_q[drop_late_ctx_i].ops <= (ctx_q[drop_late_ctx_i].ops != 2'd0) ?
+                                     ctx_q[drop_late_ctx_i].ops - 2'd1 : 2'd0;
       end
 
       // End of a message or park
-      if (end_finish || end_park) begin
+      if ((end_finish || end_park) && !(pick == PickOffer && pick_index == end_index)) begin
         ctx_q[end_index].valid <= 1'b0;
       end
 
@@ -407,7 +425,7 @@ module crl_match_sched #(
     end
   end
 
-  // Finish and park leave in the op's c9, one cycle after its last write, so
+  // Finish and park leave in the op's c11, one cycle after its last write, so
   // the park decision and the reorder buffer head are seen in one cycle.
   always_comb begin
     finish_valid_o = end_finish || end_park || auction_finish_i;
@@ -444,7 +462,7 @@ module crl_match_sched #(
 
   a_offer_free_context :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      issue_ready_o |-> issue_valid_i && !ctx_q[pick_index].valid);
+      issue_ready_o |-> issue_valid_i && (!ctx_q[pick_index].valid || ending[pick_index]));
 
   a_issue_on_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) op_valid_o |-> slot_i);

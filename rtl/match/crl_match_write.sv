@@ -1,6 +1,6 @@
 // ============================================================================
 // crl_match_write.sv
-// Book writes and result record of an op at c6
+// Book writes and result record of an op at c8
 // ============================================================================
 
 module crl_match_write #(
@@ -54,8 +54,8 @@ module crl_match_write #(
   assign ctx6  = ctx_i;
   assign next6 = next_i;
 
-  // A first op carries the progress it set up at c2; later ops take the
-  // context, which their predecessor updated at its c7.
+  // A first op carries the progress it set up at c1; later ops take the
+  // context, which their predecessor updated at its c8.
   crl_ctx_t prog6;
 
   assign prog6 = op6.from_head ? op6.prog : ctx6.prog;
@@ -504,7 +504,7 @@ module crl_match_write #(
     op_o.top_we    = 1'b0;
     op_o.dyn_we    = 1'b0;
 
-    // Link writes at c7
+    // Link writes at c9
     unique case (op6.kind)
       OpFill: begin
         if (fill_refill && op6.level.count != 16'd1) begin
@@ -539,7 +539,7 @@ module crl_match_write #(
       default: ;
     endcase
 
-    // Instrument rows at c8
+    // Instrument rows at c10
     op_o.top_we = op6.valid && (order_write6 || level_write6 || bitmap_write6);
     op_o.dyn_we = op6.valid && ((op6.kind == OpDyn && !op6.to_auction) ||
                                  (order_write6 || level_write6 || bitmap_write6));

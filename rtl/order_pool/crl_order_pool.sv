@@ -61,6 +61,7 @@ module crl_order_pool #(
   localparam int unsigned WalkRows  = (Cfg.NumOrders > Cfg.NumSessions) ?
                                       Cfg.NumOrders : Cfg.NumSessions;
   localparam int unsigned WalkBits = SlotW + 1;
+  localparam int unsigned BookReadLatency = 2;
 
   typedef logic [SlotBits-1:0] slot_t;
 
@@ -112,7 +113,8 @@ module crl_order_pool #(
 
   crl_ram_1rw #(
       .Depth(Cfg.NumOrders),
-      .Width($bits(crl_order_t))
+      .Width($bits(crl_order_t)),
+      .ReadLatency(BookReadLatency)
   ) u_order_ram (
       .clk_i  (clk_i),
       .req_i  (order_req),
@@ -131,7 +133,8 @@ module crl_order_pool #(
 
   crl_ram_1rw #(
       .Depth(Cfg.NumOrders),
-      .Width(SlotBits)
+      .Width(SlotBits),
+      .ReadLatency(BookReadLatency)
   ) u_next_ram (
       .clk_i  (clk_i),
       .req_i  (next_req_i),
@@ -143,7 +146,8 @@ module crl_order_pool #(
 
   crl_ram_1rw #(
       .Depth(Cfg.NumOrders),
-      .Width(SlotBits)
+      .Width(SlotBits),
+      .ReadLatency(BookReadLatency)
   ) u_prev_ram (
       .clk_i  (clk_i),
       .req_i  (prev_req_i),
