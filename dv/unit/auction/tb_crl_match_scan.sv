@@ -394,6 +394,7 @@ module tb_crl_match_scan;
   int unsigned      finished_books = 0;
   int unsigned      abandoned_books = 0;
   bit               reset_done = 1'b0;
+  int               issue_hold = 0;
 
   function automatic bit sums_differ(crl_auction_ctx_t ctx, step_t step);
     return ctx.buy_total !== sum_t'(step.buy_total) || ctx.sell_total !== sum_t'(step.sell_total) ||
@@ -544,26 +545,36 @@ module tb_crl_match_scan;
     end
   endfunction
 
+  function automatic void load_lane(int lane);
+    if (lane_book[lane] == null && lane_pending[lane] == 0 && started_books < queue.size()) begin
+      lane_book[lane]  = queue[started_books];
+      lane_ctx[lane]   = '0;
+      lane_next[lane]  = 0;
+      lane_issue[lane] = -100;
+      started_books++;
+    end
+  endfunction
+
+  function automatic void issue_step(int lane, int issue_cycle);
+    flights.push_back('{lane: lane, issue: issue_cycle, index: lane_next[lane]});
+    lane_next[lane]++;
+    lane_issue[lane] = issue_cycle;
+    lane_pending[lane]++;
+  endfunction
+
   // One slot every 4 cycles, given to a lane whose last step is 8 or more
   // cycles back, and sometimes left empty
   function automatic void issue();
     int start = $urandom_range(0, NumLanes - 1);
-    if (cycle % OpSlotCycles != 0 || $urandom_range(0, 7) == 0) return;
+    if (cycle % OpSlotCycles != 0 || int'(cycle) < issue_hold || $urandom_range(0, 7) == 0) begin
+      return;
+    end
     for (int count = 0; count < NumLanes; count++) begin
       int lane = (start + count) % NumLanes;
-      if (lane_book[lane] == null && lane_pending[lane] == 0 && started_books < queue.size()) begin
-        lane_book[lane]  = queue[started_books];
-        lane_ctx[lane]   = '0;
-        lane_next[lane]  = 0;
-        lane_issue[lane] = -100;
-        started_books++;
-      end
+      load_lane(lane);
       if (lane_book[lane] != null && lane_next[lane] < lane_book[lane].steps.size() &&
           int'(cycle) - lane_issue[lane] >= 8) begin
-        flights.push_back('{lane: lane, issue: int'(cycle), index: lane_next[lane]});
-        lane_next[lane]++;
-        lane_issue[lane] = int'(cycle);
-        lane_pending[lane]++;
+        issue_step(lane, int'(cycle));
         return;
       end
     end
@@ -594,6 +605,14 @@ module tb_crl_match_scan;
       end
     end
     rst_n = 1'b1;
+
+    // A step enters in the first cycle after the reset, off the slot grid, and
+    // the slots stay empty until its last entry has passed
+    load_lane(0);
+    if (lane_book[0] != null) begin
+      issue_step(0, int'(cycle) - 3);
+      issue_hold = int'(cycle) + 12;
+    end
   endtask
 
   // --------------------------------------------------------------------------
