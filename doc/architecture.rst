@@ -375,9 +375,9 @@ The outcome of an op (its next op kind, the next tick, the remaining
 quantity) is computed at c8 and is known from c9. A continuation whose
 predecessor's outcome is known therefore takes the slot 12 cycles after its
 predecessor. A fill, sweep, pre-scan or uncross-fill continuation may be
-issued speculatively 4 or 8 cycles after its predecessor, and a scan step 8
-cycles after, because it needs both find-first-set results of its
-predecessor at its own c3.
+issued speculatively 4 or 8 cycles after its predecessor. A scan step learns
+the ticks of the next step from its find-first-set results at c10, so the
+next step is a known continuation 12 cycles after it.
 
 A speculative successor issued 4 cycles after its predecessor reads its
 level at c3, which is the predecessor's c7. Its tick comes through one 2:1
@@ -410,9 +410,9 @@ removals that leave a count above 1 run at 4.
 A scan step writes nothing, so its fourth level read takes its own c9, the
 level write offset of every other kind. Its offsets c3, c4, c6 and c9 then
 cover the four residues without meeting any other op. Its last entry
-arrives at c11, and the step stays in flight to c14 with its own stages.
-Scan steps of one message are at least 8 cycles apart, so the reorder
-buffer head never has more than three ops in flight.
+arrives at c11, and the step stays in flight to c14 in the step datapath.
+Scan steps of one message are 12 cycles apart, so the reorder buffer head
+never has more than three ops in flight.
 
 4.5.2 Scheduler, Continuation and Credits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -687,62 +687,75 @@ fill-or-kill order never executes in part.
 An auction message (the uncross that takes an instrument out of call, or an
 indicative request in call) runs as ordinary ops: scan steps, one record op
 and, for an uncross, uncross fills and a state op. Its first op finds the
-instrument in call at c1 and sets the next kind to a scan step. The running
-sums live in the message context and park with it.
+instrument in call at c1 and captures the best ask a and the best bid b from
+its top row. A book that crosses (a at or below b) goes on to the scan, and
+one that does not goes straight to the record op.
 
-The crossed range runs from the best ask a to the best bid b. For a
-candidate tick p, the buy volume B(p) is the bid quantity at ticks at or
-above p and the sell volume S(p) the ask quantity at ticks at or below p,
-both inside the range. The executed volume is min(B, S) and the imbalance
-is the difference between B and S. The winner has the greatest volume,
-then the least imbalance, then the tick nearest the reference price, and
-the lower tick on equal distance.
-The candidates are every occupied tick of the range and every gap between
-two adjacent occupied ticks, where B and S are constant. Within a gap the
-tick nearest the reference price, clamped into the gap, stands for it.
+The crossed range runs from a to b. For a candidate tick p, the buy volume
+B(p) is the bid quantity at ticks at or above p and the sell volume S(p) the
+ask quantity at ticks at or below p, both inside the range. The executed
+volume is min(B, S) and the imbalance is the difference between B and S.
+The winner has the greatest volume, then the least imbalance, then the tick
+nearest the reference price, and the lower tick on equal distance. The
+candidates are every occupied tick of the range and every gap between two
+adjacent occupied ticks, where B and S are constant. Within a gap the tick
+nearest the reference price, clamped into the gap, stands for it.
 
-A scan step covers the lowest and the highest tick not yet visited, which
-its predecessor found. It reads the bid and ask level entries of the low
-tick at c3 and c4 and of the high tick at c6 and c9 (two entries when the
-ticks are equal), and the bid and ask bitmap rows at c2 and c4. Their union,
-limited to the range, enters the low unit above the low tick and the high
-unit below the high tick at c6, and the results by c9 are the ticks of the
-next step. The scan has two passes, both walking from the two ends:
+A scan step covers the lowest and the highest tick not yet visited. It
+reads the bid and ask level entries of the low tick at c3 and c4 and of the
+high tick at c6 and c9 (two entries when the ticks are equal), and the bid
+and ask bitmap rows at c2 and c4. The union of the two rows enters the low
+unit above the low tick and the high unit below the high tick at c6, each
+limited to the step's own range, and the results at c10 give the ticks of
+the next step. The step datapath (``crl_match_scan``) takes the entries at
+c5, c6, c8 and c11, adds them into the sums of the context that the
+previous step left at c14, compares the step's candidates with the best so
+far over c12 and c13, and returns the new sums and best at c14, where they
+are written into the context and the step emits ``ResStep``. The scan has
+two passes, both walking from the two ends:
 
 1. The totals pass adds every bid into ``buy_total`` and every ask into
    ``sell_total``.
-2. The evaluation pass keeps the asks below the low tick and the bids above
-   the high tick as running sums. At the low tick B is ``buy_total`` less
-   the bids below it, and S the asks below it plus its own asks. At the high
-   tick S is ``sell_total`` less the asks above it, and B the bids above it
-   plus its own bids. Each side evaluates its tick and the gap next to it on
-   the inner side, and a gap between the two ticks of one step is evaluated
-   once, by the low side. The evaluator (``crl_auction``) compares the
-   step's candidates with the best so far in the context over c11 to
-   c13.
+2. The evaluation pass keeps four running sums (the bids and asks below the
+   low tick and above the high tick). At the low tick B is ``buy_total``
+   less the bids below it, and S the asks below it plus its own asks. At
+   the high tick S is ``sell_total`` less the asks above it, and B the bids
+   above it plus its own bids. Each side evaluates its tick and the gap next
+   to it on the inner side, and a gap between the two ticks of one step is
+   evaluated once, by the low side.
 
-A pass ends when the two walks cross. Each step emits ``ResStep`` at c14
-with the best volume found so far, and all sums have QtyW + SlotW + 1 bits.
-The first op of the message captures a and b from its top row into the
-context, and a book that does not cross skips the scan.
+A pass ends when the two walks cross or meet. The totals pass then starts
+the evaluation pass over the whole range again, with a and b kept in the
+context by the first op, and the end of the evaluation pass leads to the
+record op. All sums have QtyW + SlotW + 1 bits and park with the context.
 
-The record op is a known continuation, issued once the last step's record
-has left. It computes the uncross price as the instrument's base price plus
-the winning tick times the tick size, with a multiply at c1 and an add at
-c2, and emits ``ResUncross``, or ``ResIndicative`` for an indicative
-request, which ends there. The base price and tick size reach the book in
-the book message, which the front pipeline fills from the instrument's
-static row.
+The outcome of a step is known at its c10, so the next step is a known
+continuation 12 cycles after it. Scan steps run only while their message is
+the reorder buffer head, and a message that is not the head parks after its
+first op when a scan step comes next. A step therefore never parks or
+finishes, and it holds its context until c14, when its sums land. The
+record op comes 12 cycles after the last step and reads the sums at its c8,
+after they have landed.
+
+The record op emits ``ResUncross``, or ``ResIndicative`` for an indicative
+request, which ends there. The uncross price is the instrument's base price
+plus the winning tick times the tick size, formed in the step datapath for
+every candidate from the base price and tick size of the book message.
 
 The uncross executes the volume V as two sweeps at the uncross price. The
 buy sweep starts at the best bid and moves down, and the sell sweep then
 starts at the best ask and moves up, each in strict price-time priority
-until V is used up. An uncross fill is a fill op against one resting order,
-with V left in the context in place of the aggressor's quantity. It reports
-``ResAuctionFill`` to that order's session, sets the last trade price to
-the uncross price, and refills an iceberg to the tail of its level in the
-same op. A state op then writes the continuous state and emits
-``ResState``.
+until V is used up. An uncross fill is a fill op against the head order of
+its level. The remainder of V is kept in ``buy_total`` of the scan context,
+which has QtyW + SlotW + 1 bits, and is loaded again from the winning volume
+for the sell sweep. At c8 the fill takes the order's visible quantity when
+the upper bits of the remainder are set or its low 32 bits are at least the
+visible quantity, so the stage needs one 32-bit compare, and the remainder
+is reduced at full width. Each fill reports ``ResAuctionFill`` to the order's
+session, sets the last trade price to the uncross price, and refills an
+iceberg to the tail of its level in the same op. Uncross fills are issued,
+speculated, parked and credited like any other fill. A state op then writes
+the continuous state and emits ``ResState``.
 
 4.6 Reorder Buffer and Outputs
 ------------------------------

@@ -7,6 +7,9 @@ rtl/match/crl_match_resolve.sv
 rtl/match/crl_match_named.sv
 rtl/match/crl_match_write.sv
 rtl/match/crl_match_outcome.sv
+rtl/match/crl_match_exec.sv
 rtl/match/crl_match_best.sv
-rtl/match/crl_match_auction.sv
+rtl/match/crl_match_scan.sv
+rtl/match/crl_match_step.sv
+rtl/match/crl_match_ports.sv
 rtl/match/crl_match.sv

@@ -144,11 +144,15 @@ module crl_match #(
   endfunction
 
   function automatic logic searches_row(input op_kind_e kind);
-    return kind inside {OpFill, OpSweep, OpScan};
+    return kind inside {OpFill, OpSweep, OpScan, OpCross};
   endfunction
 
   function automatic logic is_named(input op_kind_e kind);
     return kind inside {OpNamed, OpWalk};
+  endfunction
+
+  function automatic logic searches_late(input op_kind_e kind);
+    return kind inside {OpNamed, OpWalk, OpStep};
   endfunction
 
   // ==========================================================================
@@ -199,12 +203,14 @@ module crl_match #(
   logic                                   walk_done;
   logic                                   walk_start;
 
-  logic                                   auction_start;
-  ctx_index_t                             auction_ctx;
-  logic                                   auction_finish;
-  logic                                   auction_park;
-  crl_ctx_t                               auction_prog;
-  logic                                   auction_active_q;
+  logic                                   update_step;
+  ctx_index_t                             update_ctx;
+  logic                                   scan_valid;
+  ctx_index_t                             scan_ctx;
+  crl_auction_ctx_t                       scan_auction;
+  logic                                   scan_busy;
+  crl_ctx_t                               step_prog;
+  op_kind_e                               step_kind;
 
   always_comb begin
     for (int stage = 0; stage <= LastStage; stage++) begin
@@ -230,11 +236,10 @@ module crl_match #(
       .stage3_kind_i     (op_q[3].kind),
       .stage7_kind_i     (op_q[7].kind),
       .update_valid_i    (update_valid),
-      .update_ctx_i      (op_q[8].ctx),
-      .update_prog_i     (update_prog),
-      .update_kind_i     (update_kind),
-      .update_done_i     (update_done),
-      .update_auction_i  (op_q[8].to_auction),
+      .update_ctx_i      (update_ctx),
+      .update_prog_i     (update_step ? step_prog : update_prog),
+      .update_kind_i     (update_step ? step_kind : update_kind),
+      .update_done_i     (update_done && !update_step),
       .drop_valid_i      (drop_close),
       .drop_ctx_i        (op_q[5].ctx),
       .drop_count_i      (drop_close_count),
@@ -244,11 +249,10 @@ module crl_match #(
       .walk_done_i       (walk_done),
       .walk_pop_o        (walk_pop),
       .walk_start_o      (walk_start),
-      .auction_start_o   (auction_start),
-      .auction_ctx_o     (auction_ctx),
-      .auction_finish_i  (auction_finish),
-      .auction_park_i    (auction_park),
-      .auction_prog_i    (auction_prog),
+      .scan_valid_i      (scan_valid),
+      .scan_ctx_i        (scan_ctx),
+      .scan_auction_i    (scan_auction),
+      .scan_busy_i       (scan_busy),
       .op_valid_o        (sched_valid),
       .op_ctx_o          (sched_ctx),
       .op_kind_o         (sched_kind),
@@ -272,9 +276,6 @@ module crl_match #(
   logic             top_write;
   logic [InstW-1:0] top_write_index;
   top_t             top_write_data;
-  logic             top_write_any;
-  logic [InstW-1:0] top_write_index_any;
-  top_t             top_write_data_any;
 
   crl_match_top #(
       .Cfg(Cfg)
@@ -285,9 +286,9 @@ module crl_match #(
       .read_i       (top_read),
       .read_index_i (top_read_index),
       .read_data_o  (top_read_data),
-      .write_i      (top_write_any),
-      .write_index_i(top_write_index_any),
-      .write_data_i (top_write_data_any)
+      .write_i      (top_write),
+      .write_index_i(top_write_index),
+      .write_data_i (top_write_data)
   );
 
   logic [SessionW-1:0] walk_session;
@@ -341,22 +342,6 @@ module crl_match #(
   logic            [InstW-1:0] pipe_dyn_read_index;
   logic                        pipe_dyn_write;
   crl_inst_dyn_t               pipe_dyn_write_data;
-  logic                        pipe_order_req;
-  logic                        pipe_order_we;
-  logic            [SlotW-1:0] pipe_order_addr;
-  logic                        pipe_next_req;
-  logic                        pipe_next_we;
-  logic            [SlotW-1:0] pipe_next_addr;
-  logic                        pipe_prev_req;
-  logic                        pipe_prev_we;
-  logic            [SlotW-1:0] pipe_prev_addr;
-  logic                        pipe_level_req;
-  logic                        pipe_level_we;
-  logic            [  InstW:0] pipe_level_row;
-  logic            [TickW-1:0] pipe_level_tick;
-  logic                        pipe_bitmap_read;
-  logic            [  InstW:0] pipe_bitmap_read_row;
-  logic                        pipe_bitmap_write;
   logic                        pipe_ffs_valid;
   bits_t                       pipe_ffs_low_bits;
   bits_t                       pipe_ffs_high_bits;
@@ -432,7 +417,7 @@ module crl_match #(
     op_t out;
     out = op;
     if ((stage == FfsRowDone && searches_row(op.kind)) ||
-        (stage == FfsNamedDone && is_named(op.kind))) begin
+        (stage == FfsNamedDone && searches_late(op.kind))) begin
       out.low_found  = ffs_low_found_i;
       out.low_tick   = ffs_low_index_i;
       out.high_found = ffs_high_found_i;
@@ -557,7 +542,7 @@ module crl_match #(
 
   always_comb begin
     unique case (pred7.kind)
-      OpFill:  keep_tick3 = (pred7.level.count > 16'd1) || (pred7.level.hidden != '0);
+      OpFill, OpCross: keep_tick3 = (pred7.level.count > 16'd1) || (pred7.level.hidden != '0);
       OpScan: begin
         if (Cfg.EnStp && pred7.agg.stp_mode != StpNone && pred7.agg.stp_group != '0) begin
           keep_tick3 = pred7.at_head ? (pred7.level.count > 16'd1) : (ctx7.prog.count > 32'd1);
@@ -658,25 +643,33 @@ module crl_match #(
   logic reads_order6;
 
   assign reads_order6 = op_q[6].valid && !op_q[6].find &&
-                        ((op_q[6].kind == OpFill) || (op_q[6].kind == OpSweep) ||
+                        ((op_q[6].kind inside {OpFill, OpSweep, OpCross}) ||
                          (op_q[6].kind == OpScan && Cfg.EnStp &&
                           op_q[6].agg.stp_mode != StpNone && op_q[6].agg.stp_group != '0));
 
   always_comb begin
     op_d7 = snoop_links(snoop(with_ffs(op_q[6], 6), 1'b0));
+    op_d7.upper_occupied = {bitmap_read_data_i[op_q[6].upper[TickBits-1:0]],
+                            bits_q[6][op_q[6].upper[TickBits-1:0]]};
     op_d8 = snoop_links(snoop(with_ffs(op_q[7], 7), 1'b0));
   end
 
-  // Rows read at c2 enter the search at c4, named rows at c6
-  logic search_row4;
-  logic search_named6;
+  // Rows read at c2 enter the search at c4, named rows and the two rows of a
+  // scan step at c6
+  logic  search_row4;
+  logic  search_named6;
+  bits_t step_bits6;
 
   assign search_row4 = op_q[4].valid && searches_row(op_q[4].kind);
-  assign search_named6 = op_q[6].valid && is_named(op_q[6].kind);
+  assign search_named6 = op_q[6].valid && searches_late(op_q[6].kind);
   assign pipe_ffs_valid = search_row4 || search_named6;
+  assign step_bits6 = bits_q[6] | bitmap_read_data_i;
 
   always_comb begin
-    if (search_named6) begin
+    if (search_named6 && op_q[6].kind == OpStep) begin
+      pipe_ffs_low_bits  = step_bits6 & above(op_q[6].tick) & ~above(op_q[6].upper);
+      pipe_ffs_high_bits = step_bits6 & below(op_q[6].upper) & ~below(op_q[6].tick);
+    end else if (search_named6) begin
       pipe_ffs_low_bits  = bits_q[6] & above(op_q[6].tick);
       pipe_ffs_high_bits = bits_q[6] & below(op_q[6].tick);
     end else begin
@@ -696,105 +689,35 @@ module crl_match #(
   // c8: head order data, fill and self-trade arithmetic, writes, outcome
   // ==========================================================================
 
-  op_t                   op8;
-  ctx_t                  ctx8;
-  crl_order_t            row8;
-  logic       [QtyW-1:0] leaves8;
-  logic                  stp_hit8;
-  logic       [     1:0] action8;
+  ctx_t        ctx8;
+  op_t         op_exec;
+  op_t         op_d9;
+  bits_t       bitmap_wdata8;
+  logic        has_result8;
+  crl_result_t result8;
 
-  assign ctx8    = ctx[op_q[8].ctx];
-  assign row8    = order_rdata_i;
-  assign leaves8 = row8.visible + row8.hidden;
+  assign ctx8 = ctx[op_q[8].ctx];
 
-  if (Cfg.EnStp) begin : gen_stp
-    assign stp_hit8 = (op_q[8].agg.stp_mode != StpNone) && (op_q[8].agg.stp_group != '0) &&
-                      (row8.stp_group == op_q[8].agg.stp_group);
-  end else begin : gen_no_stp
-    assign stp_hit8 = 1'b0;
-  end
-
-  always_comb begin
-    action8 = ActFill;
-    if (stp_hit8) begin
-      unique case (op_q[8].agg.stp_mode)
-        StpCancelAggressor: action8 = ActAggressor;
-        StpDecrement: action8 = (ctx8.prog.remaining >= leaves8) ? ActRemove : ActReduce;
-        default: action8 = ActRemove;
-      endcase
-    end
-  end
-
-  always_comb begin
-    op8 = with_ffs(op_q[8], 8);
-    if (searches_row(op_q[8].kind)) begin
-      op8.row = row8;
-    end
-    op8.action   = action8;
-    op8.stp_both = stp_hit8 && op_q[8].agg.stp_mode == StpCancelBoth;
-    unique case (action8)
-      ActFill:   op8.fill_qty = min_qty(ctx8.prog.remaining, row8.visible);
-      ActRemove: op8.fill_qty = row8.visible;
-      default:   op8.fill_qty = '0;
-    endcase
-    op8.own = (op_q[8].kind == OpSweep) ?
-              (ctx8.msg.quantity[0] || row8.session == ctx8.msg.session) :
-              (row8.stp_group == op_q[8].agg.stp_group);
-  end
-
-  op_t                     op_written;
-  op_t                     op_d9;
-  logic                    order_write8;
-  logic        [SlotW-1:0] order_addr8;
-  crl_order_t              order_wdata8;
-  logic                    level_write8;
-  crl_level_t              level_wdata8;
-  logic                    bitmap_write8;
-  bits_t                   bitmap_wdata8;
-  logic                    has_result8;
-  crl_result_t             result8;
-
-  crl_match_write #(
+  crl_match_exec #(
       .Cfg(Cfg)
-  ) u_write (
-      .op_i          (op8),
+  ) u_exec (
+      .op_i          (with_ffs(op_q[8], 8)),
       .ctx_i         (ctx8),
-      .next_i        (next_rdata_i),
+      .order_rdata_i (order_rdata_i),
+      .next_rdata_i  (next_rdata_i),
       .bits_i        (bits_q[8]),
-      .op_o          (op_written),
-      .order_write_o (order_write8),
-      .order_addr_o  (order_addr8),
-      .order_wdata_o (order_wdata8),
-      .level_write_o (level_write8),
-      .level_wdata_o (level_wdata8),
-      .bitmap_write_o(bitmap_write8),
+      .op_o          (op_exec),
       .bitmap_wdata_o(bitmap_wdata8),
+      .update_prog_o (update_prog),
+      .update_kind_o (update_kind),
+      .update_done_o (update_done),
       .result_valid_o(has_result8),
       .result_o      (result8)
   );
 
-  crl_match_outcome #(
-      .Cfg(Cfg)
-  ) u_outcome (
-      .op_i         (op_written),
-      .ctx_i        (ctx8),
-      .update_prog_o(update_prog),
-      .update_kind_o(update_kind),
-      .update_done_o(update_done)
-  );
-
-  assign update_valid = op_q[8].valid;
-
-  // The order and level fields carry the write data from here on
-  always_comb begin
-    op_d9            = snoop(op_written, 1'b0);
-    op_d9.row        = order_wdata8;
-    op_d9.level      = level_wdata8;
-    op_d9.order_we   = order_write8;
-    op_d9.order_addr = order_addr8;
-    op_d9.level_we   = level_write8;
-    op_d9.bitmap_we  = bitmap_write8;
-  end
+  assign update_valid = (op_q[8].valid && op_q[8].kind != OpStep) || update_step;
+  assign update_ctx   = update_step ? op_q[10].ctx : op_q[8].ctx;
+  assign op_d9        = snoop(op_exec, 1'b0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -822,7 +745,7 @@ module crl_match #(
   );
 
   always_comb begin
-    op_d10     = snoop(op_q[9], 1'b0);
+    op_d10     = snoop(with_ffs(op_q[9], 9), 1'b0);
     op_d10.top = top9;
   end
 
@@ -860,7 +783,7 @@ module crl_match #(
   end
 
   // ==========================================================================
-  // RAM requests of the pipeline
+  // Array requests
   // ==========================================================================
 
   logic named_read0;
@@ -869,15 +792,51 @@ module crl_match #(
   logic reads_level3;
   logic writes9;
 
-  assign named_read0 = op_q[0].valid && is_named(op_q[0].kind) && slot_in_range(op_q[0].slot);
-  assign reads_bitmap2 = op_q[2].valid && (op_q[2].kind inside {OpFill, OpPlace, OpScan, OpSweep});
-  assign reads_bitmap3 = op_q[3].valid && is_named(op_q[3].kind);
-  assign reads_level3 = op_q[3].valid && !op_q[3].find &&
-                        (op_q[3].kind inside {OpFill, OpPlace, OpScan, OpNamed, OpWalk, OpSweep});
   assign writes9 = op_q[9].valid;
 
+  crl_match_ports #(
+      .Cfg(Cfg)
+  ) u_ports (
+      .op0_i              (op_q[0]),
+      .op2_i              (op_q[2]),
+      .op3_i              (op_q[3]),
+      .op4_i              (op_q[4]),
+      .op6_i              (op_q[6]),
+      .op9_i              (op_q[9]),
+      .side2_i            (op_c2.side),
+      .tick3_i            (tick3),
+      .reads_order6_i     (reads_order6),
+      .bitmap_wdata9_i    (bits_q[9]),
+      .order_req_o        (order_req_o),
+      .order_we_o         (order_we_o),
+      .order_addr_o       (order_addr_o),
+      .order_wdata_o      (order_wdata_o),
+      .next_req_o         (next_req_o),
+      .next_we_o          (next_we_o),
+      .next_addr_o        (next_addr_o),
+      .next_wdata_o       (next_wdata_o),
+      .prev_req_o         (prev_req_o),
+      .prev_we_o          (prev_we_o),
+      .prev_addr_o        (prev_addr_o),
+      .prev_wdata_o       (prev_wdata_o),
+      .level_req_o        (level_req_o),
+      .level_we_o         (level_we_o),
+      .level_row_o        (level_row_o),
+      .level_tick_o       (level_tick_o),
+      .level_wdata_o      (level_wdata_o),
+      .bitmap_read_o      (bitmap_read_o),
+      .bitmap_read_row_o  (bitmap_read_row_o),
+      .bitmap_write_o     (bitmap_write_o),
+      .bitmap_write_row_o (bitmap_write_row_o),
+      .bitmap_write_data_o(bitmap_write_data_o),
+      .named_read0_o      (named_read0),
+      .reads_bitmap2_o    (reads_bitmap2),
+      .reads_bitmap3_o    (reads_bitmap3),
+      .reads_level3_o     (reads_level3)
+  );
+
+  // Instrument rows: c0, or c2 for a walked order, and written at c10
   always_comb begin
-    // Instrument rows: c0, or c2 for a walked order
     pipe_dyn_read       = op_q[0].valid && op_q[0].kind != OpWalk;
     pipe_dyn_read_index = op_q[0].instrument;
     if (op_q[2].valid && op_q[2].kind == OpWalk && named_ok) begin
@@ -887,7 +846,6 @@ module crl_match #(
     top_read       = pipe_dyn_read;
     top_read_index = pipe_dyn_read_index;
 
-    // Instrument rows written at c10
     pipe_dyn_write      = op_q[10].valid && op_q[10].dyn_we;
     top_write           = op_q[10].valid && op_q[10].top_we;
     top_write_index     = op_q[10].instrument;
@@ -906,248 +864,78 @@ module crl_match #(
     end else begin
       pipe_dyn_write_data.book_changed = 1'b1;
       if (op_q[10].trade) begin
-        pipe_dyn_write_data.last_price = op_q[10].row.price;
+        pipe_dyn_write_data.last_price = (op_q[10].kind == OpCross) ?
+                                         ctx[op_q[10].ctx].prog.auction.best_price :
+                                         op_q[10].row.price;
       end
     end
-
-    // Order data: c0 named, c6 head or cursor, c9 write
-    pipe_order_req  = named_read0 || reads_order6 || (writes9 && op_q[9].order_we);
-    pipe_order_we   = writes9 && op_q[9].order_we;
-    pipe_order_addr = op_q[0].slot;
-    if (reads_order6) begin
-      pipe_order_addr = op_q[6].slot;
-    end
-    if (pipe_order_we) begin
-      pipe_order_addr = op_q[9].order_addr;
-    end
-
-    // Links: c0 named, c6 next of the head, c9 writes
-    pipe_next_req  = named_read0 || reads_order6 || (writes9 && op_q[9].next_we);
-    pipe_next_we   = writes9 && op_q[9].next_we;
-    pipe_next_addr = op_q[0].slot;
-    if (reads_order6) begin
-      pipe_next_addr = op_q[6].slot;
-    end
-    if (pipe_next_we) begin
-      pipe_next_addr = op_q[9].next_addr;
-    end
-    pipe_prev_req  = named_read0 || (writes9 && op_q[9].prev_we);
-    pipe_prev_we   = writes9 && op_q[9].prev_we;
-    pipe_prev_addr = pipe_prev_we ? op_q[9].prev_addr : op_q[0].slot;
-
-    // Level entries: c3 read, c9 write
-    pipe_level_we   = writes9 && op_q[9].level_we;
-    pipe_level_req  = reads_level3 || pipe_level_we;
-    pipe_level_row  = pipe_level_we ? {op_q[9].instrument, op_q[9].side} :
-                                      {op_q[3].instrument, op_q[3].side};
-    pipe_level_tick = pipe_level_we ? op_q[9].tick : tick3;
-
-    // Bitmap rows: c2 read, c3 named read, c9 write
-    pipe_bitmap_read     = reads_bitmap2 || reads_bitmap3;
-    pipe_bitmap_read_row = reads_bitmap3 ? {op_q[3].instrument, op_q[3].side} :
-                                           {op_q[2].instrument, op_c2.side};
-    pipe_bitmap_write    = writes9 && op_q[9].bitmap_we;
   end
 
   // ==========================================================================
-  // Auction engine
+  // Auction scan steps
   // ==========================================================================
 
-  logic                        aux_dyn_read;
-  logic            [InstW-1:0] aux_dyn_read_index;
-  logic                        aux_dyn_write;
-  crl_inst_dyn_t               aux_dyn_write_data;
-  logic                        aux_order_req;
-  logic                        aux_order_we;
-  logic            [SlotW-1:0] aux_order_addr;
-  crl_order_t                  aux_order_wdata;
-  logic                        aux_next_req;
-  logic            [SlotW-1:0] aux_next_addr;
-  logic                        aux_level_req;
-  logic                        aux_level_we;
-  logic            [  InstW:0] aux_level_row;
-  logic            [TickW-1:0] aux_level_tick;
-  crl_level_t                  aux_level_wdata;
-  logic                        aux_bitmap_read;
-  logic            [  InstW:0] aux_bitmap_read_row;
-  logic                        aux_bitmap_write;
-  logic            [  InstW:0] aux_bitmap_write_row;
-  bits_t                       aux_bitmap_write_data;
-  logic                        aux_ffs_valid;
-  logic                        aux_ffs_highest;
-  bits_t                       aux_ffs_bits;
-  logic                        aux_result_valid;
-  crl_rob_result_t             aux_result;
-  logic                        aux_top_write;
-  top_t                        aux_top_data;
+  logic            step_done;
+  crl_rob_result_t step_result;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      auction_active_q <= 1'b0;
-    end else if (auction_start) begin
-      auction_active_q <= 1'b1;
-    end else if (auction_finish) begin
-      auction_active_q <= 1'b0;
-    end
-  end
+  crl_match_step #(
+      .Cfg(Cfg)
+  ) u_step (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ctx_i        (ctx),
+      .op3_i        (op_q[3]),
+      .op5_i        (op_q[5]),
+      .op6_i        (op_q[6]),
+      .op8_i        (op_q[8]),
+      .op10_i       (op_q[10]),
+      .op11_i       (op_q[11]),
+      .bid_row5_i   (bits_q[5]),
+      .row_i        (bitmap_read_data_i),
+      .level_i      (level_rdata_i),
+      .update_o     (update_step),
+      .update_prog_o(step_prog),
+      .update_kind_o(step_kind),
+      .scan_valid_o (scan_valid),
+      .scan_ctx_o   (scan_ctx),
+      .scan_o       (scan_auction),
+      .busy_o       (scan_busy),
+      .result_o     (step_result),
+      .result_valid_o(step_done)
+  );
 
-  if (Cfg.EnAuction) begin : gen_auction
-    crl_match_auction #(
-        .Cfg(Cfg)
-    ) u_auction (
-        .clk_i               (clk_i),
-        .rst_ni              (rst_ni),
-        .start_i             (auction_start),
-        .msg_i               (ctx[auction_ctx].msg),
-        .ctx_i               (ctx[auction_ctx].prog),
-        .rob_head_i          (rob_head_i),
-        .result_stall_i      (result_stall_i),
-        .finish_o            (auction_finish),
-        .park_o              (auction_park),
-        .ctx_o               (auction_prog),
-        .result_valid_o      (aux_result_valid),
-        .result_o            (aux_result),
-        .dyn_read_o          (aux_dyn_read),
-        .dyn_read_index_o    (aux_dyn_read_index),
-        .dyn_read_data_i     (dyn_read_data_i),
-        .dyn_write_o         (aux_dyn_write),
-        .dyn_write_data_o    (aux_dyn_write_data),
-        .top_write_o         (aux_top_write),
-        .top_data_o          (aux_top_data),
-        .order_req_o         (aux_order_req),
-        .order_we_o          (aux_order_we),
-        .order_addr_o        (aux_order_addr),
-        .order_wdata_o       (aux_order_wdata),
-        .order_rdata_i       (order_rdata_i),
-        .next_req_o          (aux_next_req),
-        .next_addr_o         (aux_next_addr),
-        .next_rdata_i        (next_rdata_i),
-        .level_req_o         (aux_level_req),
-        .level_we_o          (aux_level_we),
-        .level_row_o         (aux_level_row),
-        .level_tick_o        (aux_level_tick),
-        .level_wdata_o       (aux_level_wdata),
-        .level_rdata_i       (level_rdata_i),
-        .bitmap_read_o       (aux_bitmap_read),
-        .bitmap_read_row_o   (aux_bitmap_read_row),
-        .bitmap_read_data_i  (bitmap_read_data_i),
-        .bitmap_write_o      (aux_bitmap_write),
-        .bitmap_write_row_o  (aux_bitmap_write_row),
-        .bitmap_write_data_o (aux_bitmap_write_data),
-        .ffs_valid_o         (aux_ffs_valid),
-        .ffs_highest_o       (aux_ffs_highest),
-        .ffs_bits_o          (aux_ffs_bits),
-        .ffs_valid_i         (ffs_low_valid_i | ffs_high_valid_i),
-        .ffs_found_i         (ffs_high_valid_i ? ffs_high_found_i : ffs_low_found_i),
-        .ffs_index_i         (ffs_high_valid_i ? ffs_high_index_i : ffs_low_index_i),
-        .auction_valid_o     (auction_valid_o),
-        .auction_totals_o    (auction_totals_o),
-        .auction_ctx_o       (auction_ctx_o),
-        .auction_ref_tick_o  (auction_ref_tick_o),
-        .auction_tick_valid_o(auction_tick_valid_o),
-        .auction_tick_o      (auction_tick_o),
-        .auction_buy_qty_o   (auction_buy_qty_o),
-        .auction_sell_qty_o  (auction_sell_qty_o),
-        .auction_valid_i     (auction_valid_i),
-        .auction_ctx_i       (auction_ctx_i)
-    );
-  end else begin : gen_no_auction
-    logic unused_auction_inputs;
-    assign unused_auction_inputs = ^{auction_valid_i, auction_ctx_i, ffs_low_valid_i,
-                                     ffs_high_valid_i};
-    assign auction_finish = 1'b0;
-    assign auction_park = 1'b0;
-    assign auction_prog = '0;
-    assign aux_result_valid = 1'b0;
-    assign aux_result = '0;
-    assign aux_dyn_read = 1'b0;
-    assign aux_dyn_read_index = '0;
-    assign aux_dyn_write = 1'b0;
-    assign aux_dyn_write_data = '0;
-    assign aux_top_write = 1'b0;
-    assign aux_top_data = '0;
-    assign aux_order_req = 1'b0;
-    assign aux_order_we = 1'b0;
-    assign aux_order_addr = '0;
-    assign aux_order_wdata = '0;
-    assign aux_next_req = 1'b0;
-    assign aux_next_addr = '0;
-    assign aux_level_req = 1'b0;
-    assign aux_level_we = 1'b0;
-    assign aux_level_row = '0;
-    assign aux_level_tick = '0;
-    assign aux_level_wdata = '0;
-    assign aux_bitmap_read = 1'b0;
-    assign aux_bitmap_read_row = '0;
-    assign aux_bitmap_write = 1'b0;
-    assign aux_bitmap_write_row = '0;
-    assign aux_bitmap_write_data = '0;
-    assign aux_ffs_valid = 1'b0;
-    assign aux_ffs_highest = 1'b0;
-    assign aux_ffs_bits = '0;
-    assign auction_valid_o = 1'b0;
-    assign auction_totals_o = 1'b0;
-    assign auction_ctx_o = '0;
-    assign auction_ref_tick_o = '0;
-    assign auction_tick_valid_o = '0;
-    assign auction_tick_o = '0;
-    assign auction_buy_qty_o = '0;
-    assign auction_sell_qty_o = '0;
-  end
+  // The evaluator outside the core is not used
+  logic unused_evaluator;
+  assign unused_evaluator = ^{auction_valid_i, auction_ctx_i, ffs_low_valid_i, ffs_high_valid_i};
+  assign auction_valid_o      = 1'b0;
+  assign auction_totals_o     = 1'b0;
+  assign auction_ctx_o        = '0;
+  assign auction_ref_tick_o   = '0;
+  assign auction_tick_valid_o = '0;
+  assign auction_tick_o       = '0;
+  assign auction_buy_qty_o    = '0;
+  assign auction_sell_qty_o   = '0;
 
   // ==========================================================================
-  // Port merge
+  // Ports
   // ==========================================================================
 
-  // The pipeline is empty while the auction engine runs, so the two never
-  // drive a port in the same cycle.
   always_comb begin
-    dyn_read_o          = pipe_dyn_read | aux_dyn_read;
-    dyn_read_index_o    = auction_active_q ? aux_dyn_read_index : pipe_dyn_read_index;
-    dyn_write_o         = pipe_dyn_write | aux_dyn_write;
-    dyn_write_index_o   = auction_active_q ? ctx[auction_ctx].msg.instrument : op_q[10].instrument;
-    dyn_write_data_o    = auction_active_q ? aux_dyn_write_data : pipe_dyn_write_data;
+    dyn_read_o        = pipe_dyn_read;
+    dyn_read_index_o  = pipe_dyn_read_index;
+    dyn_write_o       = pipe_dyn_write;
+    dyn_write_index_o = op_q[10].instrument;
+    dyn_write_data_o  = pipe_dyn_write_data;
 
-    order_req_o         = pipe_order_req | aux_order_req;
-    order_we_o          = auction_active_q ? aux_order_we : pipe_order_we;
-    order_addr_o        = auction_active_q ? aux_order_addr : pipe_order_addr;
-    order_wdata_o       = auction_active_q ? aux_order_wdata : op_q[9].row;
+    ffs_low_valid_o   = pipe_ffs_valid;
+    ffs_low_bits_o    = pipe_ffs_low_bits;
+    ffs_high_valid_o  = pipe_ffs_valid;
+    ffs_high_bits_o   = pipe_ffs_high_bits;
 
-    next_req_o          = pipe_next_req | aux_next_req;
-    next_we_o           = auction_active_q ? 1'b0 : pipe_next_we;
-    next_addr_o         = auction_active_q ? aux_next_addr : pipe_next_addr;
-    next_wdata_o        = op_q[9].next_data;
-    prev_req_o          = pipe_prev_req;
-    prev_we_o           = pipe_prev_we;
-    prev_addr_o         = pipe_prev_addr;
-    prev_wdata_o        = op_q[9].prev_data;
-
-    level_req_o         = pipe_level_req | aux_level_req;
-    level_we_o          = auction_active_q ? aux_level_we : pipe_level_we;
-    level_row_o         = auction_active_q ? aux_level_row : pipe_level_row;
-    level_tick_o        = auction_active_q ? aux_level_tick : pipe_level_tick;
-    level_wdata_o       = auction_active_q ? aux_level_wdata : op_q[9].level;
-
-    bitmap_read_o       = pipe_bitmap_read | aux_bitmap_read;
-    bitmap_read_row_o   = auction_active_q ? aux_bitmap_read_row : pipe_bitmap_read_row;
-    bitmap_write_o      = pipe_bitmap_write | aux_bitmap_write;
-    bitmap_write_row_o  = auction_active_q ? aux_bitmap_write_row :
-                                           {op_q[9].instrument, op_q[9].side};
-    bitmap_write_data_o = auction_active_q ? aux_bitmap_write_data : bits_q[9];
-
-    ffs_low_valid_o     = pipe_ffs_valid | (aux_ffs_valid & ~aux_ffs_highest);
-    ffs_low_bits_o      = auction_active_q ? aux_ffs_bits : pipe_ffs_low_bits;
-    ffs_high_valid_o    = pipe_ffs_valid | (aux_ffs_valid & aux_ffs_highest);
-    ffs_high_bits_o     = auction_active_q ? aux_ffs_bits : pipe_ffs_high_bits;
-
-    result_valid_o      = pipe_result_valid | aux_result_valid;
-    result_o            = auction_active_q ? aux_result : pipe_result;
+    // Records leave at c9, and a scan step's at c14, so they never meet
+    result_valid_o    = pipe_result_valid || step_done;
+    result_o          = step_done ? step_result : pipe_result;
   end
-
-  // Auction writes of the top row come from the engine
-  assign top_write_any = top_write | aux_top_write;
-  assign top_write_index_any = auction_active_q ? ctx[auction_ctx].msg.instrument : top_write_index;
-  assign top_write_data_any = auction_active_q ? aux_top_data : top_write_data;
 
   always_comb begin
     events_o      = '0;
@@ -1196,10 +984,6 @@ module crl_match #(
   a_one_search_input :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(search_row4 && search_named6));
 
-  a_no_pipe_during_auction :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      auction_active_q |-> !(|stage_valid));
-
   a_follower_has_pred :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       op_q[3].valid && op_q[3].follows |->
@@ -1215,7 +999,9 @@ module crl_match #(
           op_q[5].slot == op_q[9].order_addr))));
 
   a_one_result :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(pipe_result_valid && aux_result_valid));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(pipe_result_valid && step_done));
+
+
 
   a_fill_level_not_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

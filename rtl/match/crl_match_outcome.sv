@@ -132,8 +132,51 @@ module crl_match_outcome #(
         end
       end
 
+      // An auction scans a crossed book from both ends, else goes to its record
       OpDyn: begin
         update_done_o = !op8.to_auction;
+        if (op8.to_auction) begin
+          update_kind_o                       = op8.exists ? OpStep : OpAuction;
+          update_prog_o.cursor_tick           = op8.tick;
+          update_prog_o.limit_tick            = op8.upper;
+          update_prog_o.count                 = QtyW'(op8.tick);
+          update_prog_o.scan_sum              = QtyW'(op8.upper);
+          update_prog_o.flags[FlagEvaluate]   = 1'b0;
+          update_prog_o.auction               = '0;
+        end
+      end
+
+      OpAuction: begin
+        if (ctx8.msg.kind == BkIndicative) begin
+          update_done_o = 1'b1;
+        end else if (op8.prog.auction.found && op8.prog.auction.best_volume != '0) begin
+          update_kind_o                      = OpCross;
+          update_prog_o.cursor_tick          = op8.top.bid_tick;
+          update_prog_o.flags[FlagSideSell]  = 1'b0;
+          update_prog_o.auction.buy_total    = op8.prog.auction.best_volume;
+        end else begin
+          update_kind_o                      = OpDyn;
+          update_prog_o.flags[FlagUncrossed] = 1'b1;
+        end
+      end
+
+      // The buys fill V down from the best bid, then the sells up from the
+      // best ask, and the state op ends the message
+      OpCross: begin
+        if (op8.prog.auction.buy_total == '0 || !next_found) begin
+          if (!op8.prog.flags[FlagSideSell]) begin
+            update_kind_o                     = OpCross;
+            update_prog_o.cursor_tick         = op8.top.ask_tick;
+            update_prog_o.flags[FlagSideSell] = 1'b1;
+            update_prog_o.auction.buy_total   = op8.prog.auction.best_volume;
+          end else begin
+            update_kind_o                      = OpDyn;
+            update_prog_o.flags[FlagUncrossed] = 1'b1;
+          end
+        end else begin
+          update_kind_o             = OpCross;
+          update_prog_o.cursor_tick = next_tick;
+        end
       end
 
       OpHead: update_kind_o = OpHead;

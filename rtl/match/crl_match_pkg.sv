@@ -35,7 +35,9 @@ package crl_match_pkg;
     OpScanEnd,
     OpMassDone,
     OpDyn,
-    OpAuction
+    OpAuction,
+    OpStep,
+    OpCross
   } op_kind_e;
 
   // Progress flags of a running message, kept in crl_ctx_t.flags
@@ -45,6 +47,8 @@ package crl_match_pkg;
   localparam int unsigned FlagSideSell = 3;
   localparam int unsigned FlagFind = 4;
   localparam int unsigned FlagScanStop = 5;
+  localparam int unsigned FlagEvaluate = 6;
+  localparam int unsigned FlagUncrossed = 7;
 
   // --------------------------------------------------------------------------
   // Aggressor attributes
@@ -92,7 +96,6 @@ package crl_match_pkg;
     logic          known;
     logic          done;
     logic [1:0]    ops;
-    logic          auction;
   } ctx_t;
 
   // Actions of a fill op against the head order
@@ -126,6 +129,8 @@ package crl_match_pkg;
     logic [TickW-1:0] tick;
     logic [SlotW-1:0] slot;
     logic             at_head;
+    logic [TickW-1:0] upper;
+    logic [      1:0] upper_occupied;
     logic [SlotW-1:0] prev_slot;
     logic [SlotW-1:0] next_slot;
     logic             prev_hit;

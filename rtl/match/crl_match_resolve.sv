@@ -41,8 +41,8 @@ module crl_match_resolve #(
 
   logic             continuous;
   logic             band_active;
-  logic [  TickW:0] band_low;
-  logic [  TickW:0] band_high;
+  logic [  TickW:0] band_low2;
+  logic [  TickW:0] band_high2;
   logic             band_reject;
   logic [TickW-1:0] market_limit;
   logic [TickW-1:0] limit;
@@ -59,17 +59,18 @@ module crl_match_resolve #(
   end else begin : gen_no_band
     assign band_active = 1'b0;
   end
-  assign band_low = {1'b0, op_i.dyn.ref_tick} - {1'b0, ctx_i.msg.band_ticks};
-  assign band_high = {1'b0, op_i.dyn.ref_tick} + {1'b0, ctx_i.msg.band_ticks};
+  assign band_low2 = {1'b0, op_i.dyn.ref_tick} - {1'b0, ctx_i.msg.band_ticks};
+  assign band_high2 = {1'b0, op_i.dyn.ref_tick} + {1'b0, ctx_i.msg.band_ticks};
   assign band_reject = band_active && !agg.market &&
-                       (({1'b0, ctx_i.msg.tick} > band_high) ||
-                        (!band_low[TickW] && ({1'b0, ctx_i.msg.tick} < band_low)));
+                       (({1'b0, ctx_i.msg.tick} > band_high2) ||
+                        (!band_low2[TickW] && ({1'b0, ctx_i.msg.tick} < band_low2)));
 
   always_comb begin
     if (agg.side == SideBuy) begin
-      market_limit = (band_active && band_high < {1'b0, TopTick}) ? band_high[TickW-1:0] : TopTick;
+      market_limit = (band_active && band_high2 < {1'b0, TopTick}) ? band_high2[TickW-1:0] :
+                     TopTick;
     end else begin
-      market_limit = (band_active && !band_low[TickW]) ? band_low[TickW-1:0] : '0;
+      market_limit = (band_active && !band_low2[TickW]) ? band_low2[TickW-1:0] : '0;
     end
   end
 
@@ -163,10 +164,30 @@ module crl_match_resolve #(
         op_o.tick = ctx_i.prog.limit_tick;
       end
 
+      // An auction message takes the crossed range from its top row
       OpDyn: begin
-        op_o.to_auction = Cfg.EnAuction && op_i.dyn.state == StateCall &&
-                           (ctx_i.msg.kind == BkIndicative ||
-                            (ctx_i.msg.kind == BkState && ctx_i.msg.state == StateContinuous));
+        op_o.to_auction = Cfg.EnAuction && !ctx_i.prog.flags[FlagUncrossed] &&
+                          op_i.dyn.state == StateCall &&
+                          (ctx_i.msg.kind == BkIndicative ||
+                           (ctx_i.msg.kind == BkState && ctx_i.msg.state == StateContinuous));
+        op_o.tick = op_i.top.ask_tick;
+        op_o.upper = op_i.top.bid_tick;
+        op_o.exists = op_i.top.ask_valid && op_i.top.bid_valid &&
+                      op_i.top.ask_tick <= op_i.top.bid_tick;
+      end
+
+      OpStep: begin
+        op_o.side  = SideBuy;
+        op_o.tick  = ctx_i.prog.cursor_tick;
+        op_o.upper = ctx_i.prog.limit_tick;
+      end
+
+      OpCross: begin
+        op_o.at_head = 1'b1;
+        if (!op_i.follows) begin
+          op_o.side = ctx_i.prog.flags[FlagSideSell] ? SideSell : SideBuy;
+          op_o.tick = ctx_i.prog.cursor_tick;
+        end
       end
 
       default: ;

@@ -30,7 +30,6 @@ module crl_match_sched #(
     input crl_pkg::crl_ctx_t                                 update_prog_i,
     input crl_match_pkg::op_kind_e                           update_kind_i,
     input logic                                              update_done_i,
-    input logic                                              update_auction_i,
 
     // Speculative ops dropped, with the younger ops of their message
     input logic                           drop_valid_i,
@@ -45,12 +44,11 @@ module crl_match_sched #(
     output logic walk_pop_o,
     output logic walk_start_o,
 
-    // Auction engine
-    output logic                                        auction_start_o,
-    output logic              [crl_match_pkg::CtxW-1:0] auction_ctx_o,
-    input  logic                                        auction_finish_i,
-    input  logic                                        auction_park_i,
-    input  crl_pkg::crl_ctx_t                           auction_prog_i,
+    // Scan context of a step at c14, and steps still past c11
+    input logic                                        scan_valid_i,
+    input logic              [crl_match_pkg::CtxW-1:0] scan_ctx_i,
+    input crl_pkg::crl_auction_ctx_t                   scan_auction_i,
+    input logic                                        scan_busy_i,
 
     // Op picked this cycle, at c0 in the next
     output logic                                              op_valid_o,
@@ -121,8 +119,10 @@ module crl_match_sched #(
   always_comb begin
     for (int index = 0; index < NumContexts; index++) begin
       ending[index] = stage_valid_i[LastStage] && stage_ctx_i[LastStage] == ctx_index_t'(index) &&
-                      !younger_than_end[index] && !ctx_q[index].auction &&
-                      (ctx_q[index].done || (!is_head[index] && ctx_q[index].ops == 2'd2));
+                      !younger_than_end[index] &&
+                      (ctx_q[index].done ||
+                       (!is_head[index] &&
+                        (ctx_q[index].ops == 2'd2 || ctx_q[index].next_kind == OpStep)));
     end
   end
 
@@ -130,16 +130,13 @@ module crl_match_sched #(
   logic       [NumContexts-1:0] spec_ready;
   logic       [NumContexts-1:0] spec_follows;
   logic       [NumContexts-1:0] walk_ready;
-  logic                         auction_hold;
   logic                         any_free;
   ctx_index_t                   free_index;
 
   always_comb begin
-    auction_hold = 1'b0;
     any_free     = 1'b0;
     free_index   = '0;
     for (int index = NumContexts - 1; index >= 0; index--) begin
-      if (ctx_q[index].valid && ctx_q[index].auction) auction_hold = 1'b1;
       if (!ctx_q[index].valid || ending[index]) begin
         any_free   = 1'b1;
         free_index = ctx_index_t'(index);
@@ -148,16 +145,18 @@ module crl_match_sched #(
 
     for (int index = 0; index < NumContexts; index++) begin
       logic running;
-      running = ctx_q[index].valid && !ctx_q[index].done && !ctx_q[index].auction && credit[index];
+      running = ctx_q[index].valid && !ctx_q[index].done && credit[index];
 
       // A session mass cancel runs on its walker, which reads the list ahead
       walk_ready[index] = running && walks_session(
           ctx_q[index].msg.kind, ctx_q[index].msg.quantity[0]) && ctx_q[index].next_kind ==
           OpWalk && (walk_slot_valid_i || (walk_done_i && !busy_early[index]));
 
+      // Scan steps run only for the reorder buffer head, so they never park
       known_ready[index] = running &&
           !walks_session(ctx_q[index].msg.kind, ctx_q[index].msg.quantity[0]) &&
-          ctx_q[index].known && !busy_early[index];
+          ctx_q[index].known && !busy_early[index] &&
+          (ctx_q[index].next_kind != OpStep || is_head[index]);
 
       // Picks fall on c3, c7 and c11 of the ops in flight, so the youngest
       // op of a message sits at stage 3 or stage 7.
@@ -193,7 +192,7 @@ module crl_match_sched #(
   always_comb begin
     pick       = PickNone;
     pick_index = '0;
-    if (slot_i && enable_i && !auction_hold) begin
+    if (slot_i && enable_i) begin
       // Head continuation first
       for (int index = NumContexts - 1; index >= 0; index--) begin
         if ((known_ready[index] || walk_ready[index]) && is_head[index]) begin
@@ -264,8 +263,7 @@ module crl_match_sched #(
       default: offer_kind = OpMassDone;
     endcase
     if (issue_i.resume) begin
-      offer_kind = (issue_i.msg.kind inside {BkState, BkIndicative}) ? OpAuction :
-                   op_kind_e'(issue_i.ctx.phase);
+      offer_kind = op_kind_e'(issue_i.ctx.phase);
     end
 
     offer_ctx           = '0;
@@ -273,7 +271,6 @@ module crl_match_sched #(
     offer_ctx.msg       = issue_i.msg;
     offer_ctx.agg       = offer_agg;
     offer_ctx.next_kind = offer_kind;
-    offer_ctx.auction   = offer_kind == OpAuction;
     if (issue_i.resume) begin
       offer_ctx.prog = issue_i.ctx;
     end else begin
@@ -302,7 +299,7 @@ module crl_match_sched #(
         op_kind_o  = walk_slot_valid_i ? OpWalk : OpMassDone;
       end
       PickOffer: begin
-        op_valid_o   = !(offer_kind inside {OpAuction, OpWalk});
+        op_valid_o   = offer_kind != OpWalk;
         op_kind_o    = offer_kind;
         op_first_o   = !issue_i.resume && issue_i.msg.kind == BkNew;
         op_context_o = offer_ctx;
@@ -329,11 +326,10 @@ module crl_match_sched #(
 
   assign end_index = stage_ctx_i[LastStage];
 
-  // A message that parks has no credit, so the pick never continues it
+  // A message that parks has no credit, so the pick never continues it. A
+  // message that is not the head also parks ahead of its first scan step.
   assign end_finish = ending[end_index] && ctx_q[end_index].done;
   assign end_park   = ending[end_index] && !ctx_q[end_index].done;
-
-  logic auction_active_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -343,7 +339,7 @@ module crl_match_sched #(
       if (pick != PickNone) begin
         if (pick == PickOffer) begin
           ctx_q[pick_index]     <= offer_ctx;
-          ctx_q[pick_index].ops <= (offer_kind inside {OpAuction, OpWalk}) ? 2'd0 : 2'd1;
+          ctx_q[pick_index].ops <= (offer_kind == OpWalk) ? 2'd0 : 2'd1;
         end else begin
           ctx_q[pick_index].known <= 1'b0;
           if (ctx_q[pick_index].ops != 2'd3) begin
@@ -361,7 +357,6 @@ module crl_match_sched #(
         ctx_q[update_ctx_i].next_kind <= update_kind_i;
         ctx_q[update_ctx_i].known     <= !update_done_i;
         ctx_q[update_ctx_i].done      <= update_done_i;
-        ctx_q[update_ctx_i].auction   <= update_auction_i;
       end
 
       // Dropped speculative ops give their places back
@@ -379,37 +374,12 @@ module crl_match_sched #(
         ctx_q[end_index].valid <= 1'b0;
       end
 
-      // Auction engine done
-      if (auction_finish_i) begin
-        ctx_q[auction_ctx_o].valid <= 1'b0;
+      // Scan sums and the best so far
+      if (scan_valid_i) begin
+        ctx_q[scan_ctx_i].prog.auction <= scan_auction_i;
       end
     end
   end
-
-  // ==========================================================================
-  // Auction engine start
-  // ==========================================================================
-
-  // The engine runs once the pipeline has drained, and holds every slot until
-  // it finishes or parks.
-  always_comb begin
-    auction_ctx_o = '0;
-    for (int index = NumContexts - 1; index >= 0; index--) begin
-      if (ctx_q[index].valid && ctx_q[index].auction) auction_ctx_o = ctx_index_t'(index);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      auction_active_q <= 1'b0;
-    end else if (auction_start_o) begin
-      auction_active_q <= 1'b1;
-    end else if (auction_finish_i) begin
-      auction_active_q <= 1'b0;
-    end
-  end
-
-  assign auction_start_o = auction_hold && !auction_active_q && !(|stage_valid_i);
 
   // ==========================================================================
   // Finish, park and walker start
@@ -428,24 +398,18 @@ module crl_match_sched #(
   // Finish and park leave in the op's c11, one cycle after its last write, so
   // the park decision and the reorder buffer head are seen in one cycle.
   always_comb begin
-    finish_valid_o = end_finish || end_park || auction_finish_i;
+    finish_valid_o = end_finish || end_park;
     finish_o       = '0;
-    if (auction_finish_i) begin
-      finish_o.rob_index = ctx_q[auction_ctx_o].msg.rob_index;
-      finish_o.park      = auction_park_i;
-      finish_o.ctx       = auction_prog_i;
-    end else begin
-      finish_o.rob_index = ctx_q[end_index].msg.rob_index;
-      finish_o.park      = end_park;
-      finish_o.ctx       = ctx_q[end_index].prog;
-      finish_o.ctx.phase = 4'(ctx_q[end_index].next_kind);
-    end
+    finish_o.rob_index = ctx_q[end_index].msg.rob_index;
+    finish_o.park      = end_park;
+    finish_o.ctx       = ctx_q[end_index].prog;
+    finish_o.ctx.phase = 4'(ctx_q[end_index].next_kind);
   end
 
   assign walk_start_o = walk_start_q;
 
   always_comb begin
-    book_idle_o = !(|stage_valid_i) && !finish_valid_o && !auction_active_q;
+    book_idle_o = !(|stage_valid_i) && !finish_valid_o && !scan_busy_i;
     for (int index = 0; index < NumContexts; index++) begin
       if (ctx_q[index].valid) book_idle_o = 1'b0;
     end
@@ -456,10 +420,6 @@ module crl_match_sched #(
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  a_one_finish_source :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(auction_finish_i && (end_finish || end_park)));
-
   a_offer_free_context :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       issue_ready_o |-> issue_valid_i && (!ctx_q[pick_index].valid || ending[pick_index]));
@@ -471,8 +431,6 @@ module crl_match_sched #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       op_valid_o && !is_head[op_ctx_o] && pick != PickOffer |-> ctx_q[op_ctx_o].ops < 2'd2);
 
-  a_no_issue_while_auction :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) auction_active_q |-> !op_valid_o);
 `endif
 
 endmodule

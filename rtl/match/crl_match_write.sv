@@ -232,7 +232,7 @@ module crl_match_write #(
     emptied6      = 1'b0;
     if (op6.valid) begin
       unique case (op6.kind)
-        OpFill: begin
+        OpFill, OpCross: begin
           order_write6  = op6.action != ActAggressor;
           removes6      = fill_done;
           emptied6      = fill_empty;
@@ -289,6 +289,13 @@ module crl_match_write #(
     bitmap_wdata_o = (op6.kind == OpPlace) ? bits_i | tick_bit(op6.tick) :
         bits_i & ~tick_bit(op6.tick);
   end
+
+  // Uncross volume and imbalance of the record op
+  logic [63:0] auction_volume6;
+  logic [63:0] auction_imbalance6;
+
+  assign auction_volume6    = 64'(prog6.auction.best_volume);
+  assign auction_imbalance6 = 64'(prog6.auction.best_imbalance);
 
   // Result record
   logic        has_result6;
@@ -417,6 +424,35 @@ module crl_match_write #(
         endcase
       end
 
+      OpCross: begin
+        result6.kind              = ResAuctionFill;
+        result6.order_id          = id_of(op6.row.generation, op6.slot);
+        result6.order_session     = op6.row.session;
+        result6.price             = prog6.auction.best_price;
+        result6.quantity          = fill_quantity;
+        result6.leaves            = fill_leaves;
+        result6.display           = fill_row.visible;
+        result6.flags.side        = op6.row.side;
+        result6.flags.was_resting = 1'b1;
+        result6.flags.refill      = fill_refill;
+        result6.pool_op           = fill_done ? PoolUnlinkFree : PoolNone;
+      end
+
+      // The volume and imbalance are 64 bits wide, split over two fields
+      OpAuction: begin
+        result6.kind          = (ctx6.msg.kind == BkIndicative) ? ResIndicative : ResUncross;
+        result6.order_session = ctx6.msg.session;
+        result6.price         = prog6.auction.best_price;
+        result6.quantity      = auction_volume6[31:0];
+        result6.order_id      = OrderIdW'(auction_volume6[63:32]);
+        result6.leaves        = auction_imbalance6[31:0];
+        result6.contra_leaves = auction_imbalance6[63:32];
+        result6.flags.last    = ctx6.msg.kind == BkIndicative;
+        if (!prog6.auction.found) begin
+          result6.price = '0;
+        end
+      end
+
       OpNamed: begin
         result6.order_id          = ctx6.msg.order_id;
         result6.order_session     = op6.row.session;
@@ -496,9 +532,9 @@ module crl_match_write #(
   always_comb begin
     op_o           = op_i;
     op_o.emptied   = emptied6;
-    op_o.next_slot = (op6.kind inside {OpFill, OpSweep, OpScan}) ? next6 : op6.next_slot;
+    op_o.next_slot = (op6.kind inside {OpFill, OpSweep, OpScan, OpCross}) ? next6 : op6.next_slot;
     op_o.prog      = prog6;
-    op_o.trade     = op6.kind == OpFill && op6.action == ActFill;
+    op_o.trade     = (op6.kind == OpFill && op6.action == ActFill) || op6.kind == OpCross;
     op_o.next_we   = 1'b0;
     op_o.prev_we   = 1'b0;
     op_o.top_we    = 1'b0;
@@ -506,7 +542,7 @@ module crl_match_write #(
 
     // Link writes at c9
     unique case (op6.kind)
-      OpFill: begin
+      OpFill, OpCross: begin
         if (fill_refill && op6.level.count != 16'd1) begin
           op_o.next_we   = 1'b1;
           op_o.next_addr = link_tail6;
@@ -564,6 +600,9 @@ module crl_match_write #(
         if (scan_by_order && op6.own && op6.agg.stp_mode != StpCancelResting) begin
           op_o.prog.flags[FlagScanStop] = 1'b1;
         end
+      end
+      OpCross: begin
+        op_o.prog.auction.buy_total = prog6.auction.buy_total - (QtyW + SlotW + 1)'(fill_quantity);
       end
       OpWalk: begin
         op_o.prog.count = prog6.count + 32'(op6.valid);

@@ -1,0 +1,140 @@
+// ============================================================================
+// crl_match_exec.sv
+// Fill, self-trade and uncross arithmetic of an op at c8
+// ============================================================================
+
+module crl_match_exec #(
+    parameter crl_pkg::crl_cfg_t Cfg = crl_pkg::CfgDefault
+) (
+    input crl_match_pkg::op_t                       op_i,
+    input crl_match_pkg::ctx_t                      ctx_i,
+    input crl_pkg::crl_order_t                      order_rdata_i,
+    input logic                [crl_pkg::SlotW-1:0] next_rdata_i,
+    input logic                [  Cfg.NumTicks-1:0] bits_i,
+
+    // Op with its write data in the order and level fields
+    output crl_match_pkg::op_t                    op_o,
+    output logic                 [Cfg.NumTicks-1:0] bitmap_wdata_o,
+
+    // Outcome for the context
+    output crl_pkg::crl_ctx_t       update_prog_o,
+    output crl_match_pkg::op_kind_e update_kind_o,
+    output logic                    update_done_o,
+
+    output logic                 result_valid_o,
+    output crl_pkg::crl_result_t result_o
+);
+
+  import crl_pkg::*;
+  import crl_match_pkg::*;
+
+  function automatic logic searches_row(input op_kind_e kind);
+    return kind inside {OpFill, OpSweep, OpScan, OpCross};
+  endfunction
+
+  op_t                   op8;
+  crl_order_t            row8;
+  logic       [QtyW-1:0] leaves8;
+  logic                  stp_hit8;
+  logic       [     1:0] action8;
+
+  assign row8    = order_rdata_i;
+  assign leaves8 = row8.visible + row8.hidden;
+
+  if (Cfg.EnStp) begin : gen_stp
+    assign stp_hit8 = (op_i.agg.stp_mode != StpNone) && (op_i.agg.stp_group != '0) &&
+                      (row8.stp_group == op_i.agg.stp_group);
+  end else begin : gen_no_stp
+    assign stp_hit8 = 1'b0;
+  end
+
+  // The uncross remainder can pass 2^32, so only its low word is compared
+  logic [QtyW+SlotW:0] cross_left8;
+  logic                cross_takes_visible8;
+
+  assign cross_left8 = ctx_i.prog.auction.buy_total;
+  assign cross_takes_visible8 = (cross_left8[QtyW+SlotW:QtyW] != '0) ||
+                                (cross_left8[QtyW-1:0] >= row8.visible);
+
+  always_comb begin
+    action8 = ActFill;
+    if (stp_hit8) begin
+      unique case (op_i.agg.stp_mode)
+        StpCancelAggressor: action8 = ActAggressor;
+        StpDecrement: action8 = (ctx_i.prog.remaining >= leaves8) ? ActRemove : ActReduce;
+        default: action8 = ActRemove;
+      endcase
+    end
+  end
+
+  always_comb begin
+    op8 = op_i;
+    if (searches_row(op_i.kind)) begin
+      op8.row = row8;
+    end
+    op8.action   = action8;
+    op8.stp_both = stp_hit8 && op_i.agg.stp_mode == StpCancelBoth;
+    unique case (action8)
+      ActFill:   op8.fill_qty = min_qty(ctx_i.prog.remaining, row8.visible);
+      ActRemove: op8.fill_qty = row8.visible;
+      default:   op8.fill_qty = '0;
+    endcase
+    if (op_i.kind == OpCross) begin
+      op8.action   = ActFill;
+      op8.stp_both = 1'b0;
+      op8.fill_qty = cross_takes_visible8 ? row8.visible : cross_left8[QtyW-1:0];
+    end
+    op8.own = (op_i.kind == OpSweep) ?
+              (ctx_i.msg.quantity[0] || row8.session == ctx_i.msg.session) :
+              (row8.stp_group == op_i.agg.stp_group);
+  end
+
+  op_t                     op_written;
+  logic                    order_write8;
+  logic        [SlotW-1:0] order_addr8;
+  crl_order_t              order_wdata8;
+  logic                    level_write8;
+  crl_level_t              level_wdata8;
+  logic                    bitmap_write8;
+
+  crl_match_write #(
+      .Cfg(Cfg)
+  ) u_write (
+      .op_i          (op8),
+      .ctx_i         (ctx_i),
+      .next_i        (next_rdata_i),
+      .bits_i        (bits_i),
+      .op_o          (op_written),
+      .order_write_o (order_write8),
+      .order_addr_o  (order_addr8),
+      .order_wdata_o (order_wdata8),
+      .level_write_o (level_write8),
+      .level_wdata_o (level_wdata8),
+      .bitmap_write_o(bitmap_write8),
+      .bitmap_wdata_o(bitmap_wdata_o),
+      .result_valid_o(result_valid_o),
+      .result_o      (result_o)
+  );
+
+  crl_match_outcome #(
+      .Cfg(Cfg)
+  ) u_outcome (
+      .op_i         (op_written),
+      .ctx_i        (ctx_i),
+      .update_prog_o(update_prog_o),
+      .update_kind_o(update_kind_o),
+      .update_done_o(update_done_o)
+  );
+
+  // The order and level fields carry the write data from here on
+  always_comb begin
+    op_o            = op_written;
+    op_o.row        = order_wdata8;
+    op_o.level      = level_wdata8;
+    op_o.order_we   = order_write8;
+    op_o.order_addr = order_addr8;
+    op_o.level_we   = level_write8;
+    op_o.bitmap_we  = bitmap_write8;
+  end
+
+endmodule

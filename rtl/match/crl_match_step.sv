@@ -1,0 +1,213 @@
+// ============================================================================
+// crl_match_step.sv
+// Auction scan steps of the op pipeline
+// ============================================================================
+
+module crl_match_step #(
+    parameter crl_pkg::crl_cfg_t Cfg = crl_pkg::CfgDefault
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input crl_match_pkg::ctx_t [crl_match_pkg::NumContexts-1:0] ctx_i,
+
+    // Stage registers of the pipeline
+    input crl_match_pkg::op_t op3_i,
+    input crl_match_pkg::op_t op5_i,
+    input crl_match_pkg::op_t op6_i,
+    input crl_match_pkg::op_t op8_i,
+    input crl_match_pkg::op_t op10_i,
+    input crl_match_pkg::op_t op11_i,
+
+    // Bid row at c5, ask row at c6, level entries
+    input logic                [Cfg.NumTicks-1:0] bid_row5_i,
+    input logic                [Cfg.NumTicks-1:0] row_i,
+    input crl_pkg::crl_level_t                    level_i,
+
+    // Outcome at c10
+    output logic                    update_o,
+    output crl_pkg::crl_ctx_t       update_prog_o,
+    output crl_match_pkg::op_kind_e update_kind_o,
+
+    // Sums and record at c14
+    output logic                                     scan_valid_o,
+    output logic             [crl_match_pkg::CtxW-1:0] scan_ctx_o,
+    output crl_pkg::crl_auction_ctx_t                scan_o,
+    output logic                                     busy_o,
+    output crl_pkg::crl_rob_result_t                 result_o,
+    output logic                                     result_valid_o
+);
+
+  import crl_pkg::*;
+  import crl_match_pkg::*;
+
+  localparam int unsigned TickBits = $clog2(Cfg.NumTicks);
+  localparam int unsigned SumW = QtyW + SlotW + 1;
+
+  typedef logic [CtxW-1:0] ctx_index_t;
+
+  function automatic logic is_step(input logic valid, input op_kind_e kind);
+    return valid && kind == OpStep;
+  endfunction
+
+  // ==========================================================================
+  // Level entries
+  // ==========================================================================
+
+  // Entries arrive at c5 and c6 for the low tick and at c8 and c11 for the
+  // high tick, and only one of these stages holds a step at a time.
+  logic      entry;
+  crl_side_e entry_side;
+  logic      entry_occupied;
+
+  always_comb begin
+    entry          = 1'b0;
+    entry_side     = SideBuy;
+    entry_occupied = 1'b0;
+    if (is_step(op5_i.valid, op5_i.kind)) begin
+      entry          = 1'b1;
+      entry_occupied = bid_row5_i[op5_i.tick[TickBits-1:0]];
+    end
+    if (is_step(op6_i.valid, op6_i.kind)) begin
+      entry          = 1'b1;
+      entry_side     = SideSell;
+      entry_occupied = row_i[op6_i.tick[TickBits-1:0]];
+    end
+    if (is_step(op8_i.valid, op8_i.kind) && op8_i.tick != op8_i.upper) begin
+      entry          = 1'b1;
+      entry_occupied = op8_i.upper_occupied[0];
+    end
+    if (is_step(op11_i.valid, op11_i.kind) && op11_i.tick != op11_i.upper) begin
+      entry          = 1'b1;
+      entry_side     = SideSell;
+      entry_occupied = op11_i.upper_occupied[1];
+    end
+  end
+
+  // ==========================================================================
+  // Step datapath
+  // ==========================================================================
+
+  logic                                step_done;
+  crl_auction_ctx_t                    step_ctx;
+  logic             [      PriceW-1:0] step_price;
+  logic             [            63:0] step_volume;
+  logic             [            63:0] step_imbalance;
+  ctx_t                                ctx3;
+
+  assign ctx3 = ctx_i[op3_i.ctx];
+
+  crl_match_scan #(
+      .Cfg(Cfg)
+  ) u_scan (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .step_valid_i    (is_step(op3_i.valid, op3_i.kind)),
+      .totals_i        (!ctx3.prog.flags[FlagEvaluate]),
+      .low_tick_i      (op3_i.tick),
+      .high_tick_i     (op3_i.upper),
+      .ref_valid_i     (op3_i.dyn.ref_valid),
+      .ref_tick_i      (op3_i.dyn.ref_tick),
+      .base_price_i    (ctx3.msg.base_price),
+      .tick_size_i     (ctx3.msg.tick_size),
+      .entry_valid_i   (entry),
+      .entry_side_i    (entry_side),
+      .entry_occupied_i(entry_occupied),
+      .entry_visible_i (SumW'(level_i.visible)),
+      .entry_hidden_i  (SumW'(level_i.hidden)),
+      .ctx_i           (ctx_i[op8_i.ctx].prog.auction),
+      .next_low_i      (op10_i.low_tick),
+      .next_high_i     (op10_i.high_tick),
+      .step_valid_o    (step_done),
+      .ctx_o           (step_ctx),
+      .price_o         (step_price),
+      .volume_o        (step_volume),
+      .imbalance_o     (step_imbalance)
+  );
+
+  // ==========================================================================
+  // Outcome at c10
+  // ==========================================================================
+
+  // The next step covers the next ticks of both walks. When they cross, the
+  // totals pass starts the evaluation pass over the whole range, which the
+  // first op left in count and scan_sum, and the evaluation pass ends in the
+  // record op.
+  ctx_t ctx10;
+
+  assign ctx10    = ctx_i[op10_i.ctx];
+  assign update_o = is_step(op10_i.valid, op10_i.kind);
+
+  always_comb begin
+    update_prog_o = ctx10.prog;
+    update_kind_o = OpStep;
+    if (op10_i.tick != op10_i.upper && op10_i.low_tick <= op10_i.high_tick) begin
+      update_prog_o.cursor_tick = op10_i.low_tick;
+      update_prog_o.limit_tick  = op10_i.high_tick;
+    end else if (!ctx10.prog.flags[FlagEvaluate]) begin
+      update_prog_o.flags[FlagEvaluate] = 1'b1;
+      update_prog_o.cursor_tick         = ctx10.prog.count[TickW-1:0];
+      update_prog_o.limit_tick          = ctx10.prog.scan_sum[TickW-1:0];
+    end else begin
+      update_kind_o = OpAuction;
+    end
+  end
+
+  // ==========================================================================
+  // Sums and record at c14
+  // ==========================================================================
+
+  logic       [14:12] tail_valid_q;
+  ctx_index_t [14:12] tail_ctx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_valid_q <= '0;
+      tail_ctx_q   <= '0;
+    end else begin
+      tail_valid_q <= {tail_valid_q[13:12], is_step(op11_i.valid, op11_i.kind)};
+      tail_ctx_q   <= {tail_ctx_q[13:12], op11_i.ctx};
+    end
+  end
+
+  assign scan_valid_o = step_done;
+  assign scan_ctx_o   = tail_ctx_q[14];
+  assign scan_o       = step_ctx;
+  assign busy_o       = |tail_valid_q;
+
+  ctx_t ctx14;
+
+  assign ctx14 = ctx_i[tail_ctx_q[14]];
+
+  always_comb begin
+    result_o                      = '0;
+    result_o.rob_index            = ctx14.msg.rob_index;
+    result_o.result.kind          = ResStep;
+    result_o.result.instrument    = ctx14.msg.instrument;
+    result_o.result.order_session = ctx14.msg.session;
+    result_o.result.price         = step_price;
+    result_o.result.quantity      = step_volume[31:0];
+    result_o.result.order_id      = OrderIdW'(step_volume[63:32]);
+    result_o.result.leaves        = step_imbalance[31:0];
+    result_o.result.contra_leaves = step_imbalance[63:32];
+  end
+
+  assign result_valid_o = step_done;
+
+  logic unused_fields;
+  assign unused_fields = ^{ctx3, ctx10, ctx14, op3_i, op5_i, op6_i, op8_i, op10_i, op11_i, level_i};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_step_tail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) step_done == tail_valid_q[14]);
+
+  a_step_head_walks_inside :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      is_step(op3_i.valid, op3_i.kind) |-> op3_i.tick <= op3_i.upper);
+`endif
+
+endmodule
