@@ -136,7 +136,7 @@ module crl_match_outcome #(
       OpDyn: begin
         update_done_o = !op8.to_auction;
         if (op8.to_auction) begin
-          update_kind_o                       = op8.exists ? OpStep : OpAuction;
+          update_kind_o                       = op8.crossed ? OpStep : OpAuction;
           update_prog_o.cursor_tick           = op8.tick;
           update_prog_o.limit_tick            = op8.upper;
           update_prog_o.count                 = QtyW'(op8.tick);

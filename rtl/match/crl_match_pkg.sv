@@ -152,6 +152,7 @@ package crl_match_pkg;
     logic [QtyW-1:0]  fill_qty;
     logic             stp_both;
     logic             own;
+    logic             crossed;
     logic             emptied;
     crl_ctx_t         prog;
     logic             trade;

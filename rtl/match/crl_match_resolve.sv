@@ -172,8 +172,8 @@ module crl_match_resolve #(
                            (ctx_i.msg.kind == BkState && ctx_i.msg.state == StateContinuous));
         op_o.tick = op_i.top.ask_tick;
         op_o.upper = op_i.top.bid_tick;
-        op_o.exists = op_i.top.ask_valid && op_i.top.bid_valid &&
-                      op_i.top.ask_tick <= op_i.top.bid_tick;
+        op_o.crossed = op_i.top.ask_valid && op_i.top.bid_valid &&
+                       op_i.top.ask_tick <= op_i.top.bid_tick;
       end
 
       OpStep: begin
