@@ -626,7 +626,7 @@ module crl_match #(
     op_d6.level  = level5;
     op_d6.exists = bits5[op_q[5].tick[TickBits-1:0]];
     if (searches_row(op_q[5].kind)) begin
-      op_d6.at_head = (op_q[5].kind == OpFill) || level_start5;
+      op_d6.at_head = (op_q[5].kind inside {OpFill, OpCross}) || level_start5;
       op_d6.slot    = op_d6.at_head ? level5.head : ctx5.prog.cursor_slot;
     end
     if (drop_close) begin
