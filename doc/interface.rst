@@ -732,7 +732,8 @@ the channel.
 Each channel keeps the upper half of the timestamp of its last event. Before
 an event whose effective timestamp has another upper half, and before the
 channel's first event after reset, the formatter sends ``FeedTime`` with
-bits [63:32] of that timestamp in ``time_offset``. A consumer forms the
+bits [63:32] of that timestamp in ``time_offset``, the instrument of the
+event that follows and flags zero. A consumer forms the
 full time of an event from the last ``FeedTime`` on its channel and the
 event's ``time_offset``.
 
