@@ -593,7 +593,9 @@ fill quantity, its leaves after the fill and its visible quantity after the
 fill. An iceberg whose visible quantity is used up and which has hidden
 quantity left is refilled to the tail of its level in the same op, exactly
 as in a continuous fill (``refill`` set), so no order rests with zero
-visible quantity. The message ends with ``ResState``.
+visible quantity. The message ends with ``ResState``. When the book does
+not cross, the ``ResUncross`` record is still sent, with price, volume and
+imbalance zero, and no fill follows it.
 
 For ``ResIndicative`` and ``ResUncross`` the volume is 64 bits wide, because
 the quantity on one side of the crossed range can pass 2^32. Its bits
