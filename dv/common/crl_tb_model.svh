@@ -866,7 +866,7 @@ class crl_tb_model;
     results.push_back(result);
   endfunction
 
-  // Uncross price and volume by decision 4: every tick of the crossed range
+  // Uncross price and volume, with every tick of the crossed range a candidate
   function void uncross_price(int instrument, output int best, output longint volume,
                               output longint imbalance);
     longint buy_at     [];
@@ -908,58 +908,75 @@ class crl_tb_model;
     end
   endfunction
 
-  function void uncross(int instrument);
-    int          tick;
-    longint      volume;
-    longint      imbalance;
+  // Price, 64-bit volume and imbalance of an indicative or uncross record
+  function crl_result_t auction_summary(crl_res_kind_e kind, int instrument, int tick,
+                                        longint volume, longint imbalance);
     crl_result_t result;
+    result               = blank(kind, instrument);
+    result.price         = (tick < 0) ? 0 : tick_price(instrument, tick);
+    result.quantity      = volume[31:0];
+    result.order_id      = volume[63:32];
+    result.leaves        = imbalance[31:0];
+    result.contra_leaves = imbalance[63:32];
+    return result;
+  endfunction
+
+  function void uncross(int instrument);
+    int     tick;
+    longint volume;
+    longint imbalance;
     uncross_price(instrument, tick, volume, imbalance);
+    results.push_back(auction_summary(ResUncross, instrument, tick, volume, imbalance));
+    if (volume == 0) return;
+    auction_sweep(instrument, SideBuy, tick, volume);
+    auction_sweep(instrument, SideSell, tick, volume);
+  endfunction
+
+  // One side of the uncross, from its best level toward the uncross tick.
+  // Each fill takes the visible quantity of the head order, so a refilled
+  // iceberg goes to the tail and can fill again while volume is left.
+  function void auction_sweep(int instrument, bit side, int tick, longint volume);
     while (volume > 0) begin
-      int     buy;
-      int     sell;
-      int     buy_tick;
-      int     sell_tick;
-      longint quantity;
-      buy_tick  = best_tick(instrument, SideBuy);
-      sell_tick = best_tick(instrument, SideSell);
-      if (buy_tick < tick || sell_tick < 0 || sell_tick > tick) break;
-      buy      = level_head[level_key(instrument, SideBuy, buy_tick)];
-      sell     = level_head[level_key(instrument, SideSell, sell_tick)];
-      quantity = (leaves(buy) < leaves(sell)) ? leaves(buy) : leaves(sell);
-      if (quantity > volume) quantity = volume;
-      take(buy, quantity);
-      take(sell, quantity);
+      int          best;
+      int          head;
+      longint      quantity;
+      bit          refill;
+      bit          gone;
+      crl_result_t result;
+      best = best_tick(instrument, side);
+      if (best < 0 || (side == SideBuy && best < tick) || (side == SideSell && best > tick)) break;
+      head     = level_head[level_key(instrument, side, best)];
+      quantity = (volume < orders[head].visible) ? volume : orders[head].visible;
+      orders[head].visible -= quantity;
+      orders[head].filled += quantity;
       volume -= quantity;
+
+      refill = 1'b0;
+      if (orders[head].visible == 0 && orders[head].hidden > 0) begin
+        longint shown;
+        shown = (orders[head].peak < orders[head].hidden) ? orders[head].peak : orders[head].hidden;
+        orders[head].hidden -= shown;
+        orders[head].visible = shown;
+        level_remove(head);
+        level_append(head);
+        refill = 1'b1;
+      end
+      gone   = (leaves(head) == 0);
+
       result = blank(ResAuctionFill, instrument);
-      order_fields(result, buy);
-      result.price          = tick_price(instrument, tick);
-      result.quantity       = QtyW'(quantity);
-      result.contra_id      = make_id(sell);
-      result.contra_session = SessionW'(orders[sell].session);
-      result.contra_leaves  = QtyW'(leaves(sell));
-      result.pool_op        = (leaves(buy) == 0) ? PoolUnlinkFree : PoolNone;
-      result.free_contra    = (leaves(sell) == 0);
+      order_fields(result, head);
+      result.price        = tick_price(instrument, tick);
+      result.quantity     = QtyW'(quantity);
+      result.flags.refill = refill;
+      result.pool_op      = gone ? PoolUnlinkFree : PoolNone;
       results.push_back(result);
       traded[instrument]           = 1'b1;
       last_trade_price[instrument] = result.price;
-      if (leaves(buy) == 0) begin
-        level_remove(buy);
-        release_slot(buy);
-      end
-      if (leaves(sell) == 0) begin
-        level_remove(sell);
-        release_slot(sell);
+      if (gone) begin
+        level_remove(head);
+        release_slot(head);
       end
     end
-  endfunction
-
-  // Auction fills take the visible part first, then the reserve
-  function void take(int slot, longint quantity);
-    longint from_visible;
-    from_visible = (orders[slot].visible < quantity) ? orders[slot].visible : quantity;
-    orders[slot].visible -= from_visible;
-    orders[slot].hidden -= quantity - from_visible;
-    orders[slot].filled += quantity;
   endfunction
 
   function void trading_state();
@@ -1012,11 +1029,10 @@ class crl_tb_model;
   endfunction
 
   function void indicative();
-    int          instrument;
-    int          tick;
-    longint      volume;
-    longint      imbalance;
-    crl_result_t result;
+    int     instrument;
+    int     tick;
+    longint volume;
+    longint imbalance;
     instrument = int'(message.body[15:0]);
     if (!cfg.EnAuction) begin
       reject(RsnUnsupported);
@@ -1028,11 +1044,7 @@ class crl_tb_model;
       return;
     end
     uncross_price(instrument, tick, volume, imbalance);
-    result          = blank(ResIndicative, instrument);
-    result.price    = (tick < 0) ? 0 : tick_price(instrument, tick);
-    result.quantity = QtyW'(volume);
-    result.display  = QtyW'(imbalance);
-    results.push_back(result);
+    results.push_back(auction_summary(ResIndicative, instrument, tick, volume, imbalance));
   endfunction
 
   function void inst_define();
