@@ -1,6 +1,6 @@
 // ============================================================================
 // tb_top_directed.svh
-// Build options, registers, release order and resets
+// Directed cases of builds, registers, sequencing and uncross
 // ============================================================================
 
 // ----------------------------------------------------------------------------
@@ -620,4 +620,328 @@ task test_reset_port_kinds();
   configure();
   backpressure(70, 20, 60, 30);
   random_traffic(300, 8);
+endtask
+
+// ----------------------------------------------------------------------------
+// Uncross and wide levels
+// ----------------------------------------------------------------------------
+
+// Expected journal record; a fill compares its side and refill flags too
+function crl_jrn_result_t record_of_kind(crl_res_kind_e kind, longint unsigned order_id = 0,
+                                         int price = 0, longint unsigned quantity = 0, bit side = 0,
+                                         bit refill = 0);
+  crl_jrn_result_t record;
+  crl_res_flags_t  flags;
+  flags        = '0;
+  flags.side   = side;
+  flags.refill = refill;
+  record       = '0;
+  record.tag   = JrnResultTag | 8'(kind);
+  record.flags = flags;
+  record.price = price;
+  if (kind inside {ResUncross, ResIndicative}) begin
+    record.quantity = quantity[31:0];
+    record.order_id = quantity[63:32];
+  end else begin
+    record.quantity = 32'(quantity);
+    record.order_id = 32'(order_id);
+  end
+  return record;
+endfunction
+
+function int last_state_change(int instrument, crl_trade_state_e state);
+  for (int i = scoreboard.journal_log.size() - 1; i >= 0; i--) begin
+    crl_body_state_t body;
+    body = crl_body_state_t'(scoreboard.journal_log[i].frame.body);
+    if (scoreboard.journal_log[i].frame.header.msg_type == MsgTradingState &&
+        int'(body.instrument) == instrument && body.state == state)
+      return int'(scoreboard.journal_log[i].gseq);
+  end
+  return -1;
+endfunction
+
+function int last_indicative(int instrument);
+  for (int i = scoreboard.journal_log.size() - 1; i >= 0; i--)
+  if (scoreboard.journal_log[i].frame.header.msg_type == MsgIndicative &&
+        int'(scoreboard.journal_log[i].frame.body[15:0]) == instrument)
+    return int'(scoreboard.journal_log[i].gseq);
+  return -1;
+endfunction
+
+// Journal records of one message, scan steps left out, against a worked list
+function void expect_records(string what, int gseq, crl_jrn_result_t expected[$]);
+  crl_jrn_result_t seen  [$];
+  int              found;
+  found = -1;
+  foreach (scoreboard.journal_log[i]) if (int'(scoreboard.journal_log[i].gseq) == gseq) found = i;
+  if (gseq < 0 || found < 0) begin
+    tb_error($sformatf("%s: message not journaled", what));
+    return;
+  end
+  foreach (scoreboard.journal_log[found].results[i])
+  if (scoreboard.journal_log[found].results[i].tag != (JrnResultTag | 8'(ResStep)))
+    seen.push_back(scoreboard.journal_log[found].results[i]);
+  if (seen.size() != expected.size())
+    tb_error($sformatf(
+             "%s (gseq %0d): %0d records, expected %0d", what, gseq, seen.size(), expected.size()));
+
+  foreach (expected[i]) begin
+    crl_res_kind_e  kind;
+    crl_res_flags_t seen_flags;
+    crl_res_flags_t expected_flags;
+    string          difference;
+    if (i >= seen.size()) break;
+    kind           = crl_res_kind_e'(expected[i].tag[3:0]);
+    seen_flags     = seen[i].flags;
+    expected_flags = expected[i].flags;
+    difference     = "";
+    if (seen[i].tag != expected[i].tag) difference = "kind";
+    else if (kind inside {ResFill, ResAuctionFill, ResCancel, ResUncross, ResIndicative} &&
+             (seen[i].order_id != expected[i].order_id ||
+              seen[i].quantity != expected[i].quantity))
+      difference = "order_id or quantity";
+    else if (kind inside {ResFill, ResAuctionFill, ResUncross, ResIndicative} &&
+             seen[i].price != expected[i].price)
+      difference = "price";
+    else if (kind inside {ResFill, ResAuctionFill} &&
+             (seen_flags.side != expected_flags.side || seen_flags.refill != expected_flags.refill))
+      difference = "side or refill flag";
+    if (difference != "")
+      tb_error($sformatf(
+               "%s (gseq %0d) record %0d %s differs: seen %032h, expected %032h",
+               what,
+               gseq,
+               i,
+               difference,
+               seen[i],
+               expected[i]
+               ));
+  end
+endfunction
+
+// Order of the model by ID, with its visible and hidden quantity
+function void expect_model_order(string what, longint id, longint visible, longint hidden);
+  int slot;
+  slot = int'(id & ((1 << scoreboard.model.slot_bits) - 1));
+  if (id < 0 || !scoreboard.model.orders[slot].in_use || scoreboard.model.make_id(slot) != id) begin
+    tb_error($sformatf("%s: order %0h does not rest in the model", what, id));
+    return;
+  end
+  if (scoreboard.model.orders[slot].visible != visible ||
+      scoreboard.model.orders[slot].hidden != hidden)
+    tb_error($sformatf(
+             "%s: order %0h shows %0d with %0d hidden, expected %0d with %0d",
+             what,
+             id,
+             scoreboard.model.orders[slot].visible,
+             scoreboard.model.orders[slot].hidden,
+             visible,
+             hidden
+             ));
+endfunction
+
+task publish_indicative();
+  write_reg("INDICATIVE", 400);
+  repeat (2000) @(tick);
+  write_reg("INDICATIVE", 0);
+  drain();
+endtask
+
+// Buys of 100 at 101 and 10 at 99, sells of 100 at 99 and 10 at 101, with
+// the reference at 95. Ticks 20, 21 and 22 stand for 99, 100 and 101 and
+// tick 16 for 95. Volume is 100 at all three ticks, and the empty tick 21
+// is the only one without imbalance.
+task test_uncross_empty_tick();
+  int              instrument;
+  int              price;
+  longint          buy_id;
+  longint          sell_id;
+  crl_jrn_result_t expected   [$];
+  quiet_links();
+  configure();
+  instrument = 6;
+  price      = price_at(instrument, 21);
+  admin(make_state(instrument, StateCall));
+  admin(make_ref_price(instrument, price_at(instrument, 16)));
+  drain();
+
+  submit(1, limit(instrument, SideBuy, 22, 100));
+  submit(3, limit(instrument, SideBuy, 20, 10));
+  submit(0, limit(instrument, SideSell, 20, 100));
+  submit(7, limit(instrument, SideSell, 22, 10));
+  drain();
+  buy_id  = need_resting(1, instrument, 22);
+  sell_id = need_resting(0, instrument, 20);
+
+  publish_indicative();
+  expect_records("indicative", last_indicative(instrument),
+                 '{record_of_kind(ResIndicative, 0, price, 100)});
+
+  admin(make_state(instrument, StateContinuous));
+  drain();
+  expected = '{
+      record_of_kind(ResUncross, 0, price, 100),
+      record_of_kind(ResAuctionFill, buy_id, price, 100, SideBuy),
+      record_of_kind(ResAuctionFill, sell_id, price, 100, SideSell),
+      record_of_kind(ResState)
+  };
+  expect_records("uncross", last_state_change(instrument, StateContinuous), expected);
+
+  // The two small orders stay, uncrossed
+  void'(need_resting(3, instrument, 20));
+  void'(need_resting(7, instrument, 22));
+  if (scoreboard.model.crossed(instrument))
+    tb_error("uncross empty tick: the model's book still crosses");
+endtask
+
+// The uncross at tick 20 uses 38 of 45 bought. The buy iceberg at the
+// uncross tick is refilled twice and the second time comes back behind
+// nothing, so it fills again in the same sweep. The sell iceberg is
+// refilled twice and used up.
+task test_uncross_iceberg_refill();
+  int              instrument;
+  int              price;
+  longint          top_bid;
+  longint          buy_iceberg;
+  longint          buy_plain;
+  longint          low_ask;
+  longint          sell_iceberg;
+  crl_jrn_result_t expected     [$];
+  quiet_links();
+  configure();
+  instrument = 7;
+  price      = price_at(instrument, 20);
+  admin(make_state(instrument, StateCall));
+  admin(make_ref_price(instrument, price));
+  drain();
+
+  // Each order drains alone, so time priority at tick 20 is as written
+  submit(1, limit(instrument, SideBuy, 22, 5));
+  drain();
+  submit(3, make_new_order(0, 0, instrument, SideBuy, OrdIceberg, TifDay, price, 30, 10));
+  drain();
+  submit(7, limit(instrument, SideBuy, 20, 10));
+  drain();
+  submit(0, limit(instrument, SideSell, 19, 20));
+  drain();
+  submit(8, make_new_order(0, 0, instrument, SideSell, OrdIceberg, TifDay, price, 18, 6));
+  drain();
+  top_bid      = need_resting(1, instrument, 22);
+  buy_iceberg  = need_resting(3, instrument, 20);
+  buy_plain    = need_resting(7, instrument, 20);
+  low_ask      = need_resting(0, instrument, 19);
+  sell_iceberg = need_resting(8, instrument, 20);
+
+  publish_indicative();
+  expect_records("indicative", last_indicative(instrument),
+                 '{record_of_kind(ResIndicative, 0, price, 38)});
+
+  admin(make_state(instrument, StateContinuous));
+  drain();
+  expected = '{
+      record_of_kind(ResUncross, 0, price, 38),
+      record_of_kind(ResAuctionFill, top_bid, price, 5, SideBuy),
+      record_of_kind(ResAuctionFill, buy_iceberg, price, 10, SideBuy, 1),
+      record_of_kind(ResAuctionFill, buy_plain, price, 10, SideBuy),
+      record_of_kind(ResAuctionFill, buy_iceberg, price, 10, SideBuy, 1),
+      record_of_kind(ResAuctionFill, buy_iceberg, price, 3, SideBuy),
+      record_of_kind(ResAuctionFill, low_ask, price, 20, SideSell),
+      record_of_kind(ResAuctionFill, sell_iceberg, price, 6, SideSell, 1),
+      record_of_kind(ResAuctionFill, sell_iceberg, price, 6, SideSell, 1),
+      record_of_kind(ResAuctionFill, sell_iceberg, price, 6, SideSell),
+      record_of_kind(ResState)
+  };
+  expect_records("uncross", last_state_change(instrument, StateContinuous), expected);
+  expect_model_order("uncross iceberg", buy_iceberg, 7, 0);
+  if (scoreboard.model.best_tick(instrument, SideSell) >= 0 || find_resting(7, instrument, 20) >= 0)
+    tb_error("uncross iceberg: orders other than the buy iceberg are left in the model");
+endtask
+
+// Instrument 5 takes orders of up to 2,600,000,000 (65,000 lots of 40,000)
+// at prices of 10 to 73, so two orders of 2,200,000,000 on one tick make a
+// level of 4,400,000,000. An FOK sell that needs both orders is rejected
+// if the level total wraps at 32 bits.
+task test_level_over_2e32();
+  localparam int unsigned Large = 2_200_000_000;
+  localparam int unsigned Larger = 2_600_000_000;
+  localparam longint Both = 64'd4_400_000_000;
+  int              instrument;
+  int              price;
+  int unsigned     fok_seq;
+  longint          first;
+  longint          second;
+  longint          third;
+  longint          fourth;
+  crl_jrn_result_t expected   [$];
+  quiet_links();
+  configure();
+  instrument                        = 5;
+  inst_table[instrument].base_price = 10;
+  inst_table[instrument].tick_size  = 1;
+  inst_table[instrument].lot_size   = 40_000;
+  inst_table[instrument].max_lots   = 65_000;
+  admin(make_inst_define(instrument, inst_table[instrument]));
+  admin(make_state(instrument, StateContinuous));
+  drain();
+
+  // Sweep in continuous trading
+  price = price_at(instrument, 20);
+  submit(1, make_new_order(0, 0, instrument, SideBuy, OrdLimit, TifDay, price, Large));
+  drain();
+  submit(3, make_new_order(0, 0, instrument, SideBuy, OrdLimit, TifDay, price, Large));
+  drain();
+  first   = need_resting(1, instrument, 20);
+  second  = need_resting(3, instrument, 20);
+  fok_seq = links[0].next_seq;
+  submit(0, make_new_order(0, 0, instrument, SideSell, OrdLimit, TifFok, price, Larger));
+  drain();
+  expected = '{
+      record_of_kind(ResFill, first, price, Large, SideBuy),
+      record_of_kind(ResFill, second, price, Larger - Large, SideBuy)
+  };
+  expect_records("fok sweep", journal_gseq(0, fok_seq, MsgNewOrder), expected);
+  submit(7, make_new_order(0, 0, instrument, SideSell, OrdLimit, TifIoc, price, Large));
+  drain();
+  if (scoreboard.model.best_tick(instrument, SideBuy) >= 0)
+    tb_error("level over 2^32: the sweep left buy orders in the model");
+
+  // Uncross of two such levels, with a small sell at 20 so that tick 19
+  // wins on imbalance
+  admin(make_state(instrument, StateCall));
+  admin(make_ref_price(instrument, price));
+  drain();
+  submit(1, make_new_order(0, 0, instrument, SideBuy, OrdLimit, TifDay, price, Large));
+  drain();
+  submit(3, make_new_order(0, 0, instrument, SideBuy, OrdLimit, TifDay, price, Large));
+  drain();
+  price = price_at(instrument, 19);
+  submit(0, make_new_order(0, 0, instrument, SideSell, OrdLimit, TifDay, price, Large));
+  drain();
+  submit(7, make_new_order(0, 0, instrument, SideSell, OrdLimit, TifDay, price, Large));
+  drain();
+  submit(8, limit(instrument, SideSell, 20, 40_000));
+  drain();
+  first  = need_resting(1, instrument, 20);
+  second = need_resting(3, instrument, 20);
+  third  = need_resting(0, instrument, 19);
+  fourth = need_resting(7, instrument, 19);
+
+  publish_indicative();
+  expect_records("indicative", last_indicative(instrument),
+                 '{record_of_kind(ResIndicative, 0, price, Both)});
+
+  admin(make_state(instrument, StateContinuous));
+  drain();
+  expected = '{
+      record_of_kind(ResUncross, 0, price, Both),
+      record_of_kind(ResAuctionFill, first, price, Large, SideBuy),
+      record_of_kind(ResAuctionFill, second, price, Large, SideBuy),
+      record_of_kind(ResAuctionFill, third, price, Large, SideSell),
+      record_of_kind(ResAuctionFill, fourth, price, Large, SideSell),
+      record_of_kind(ResState)
+  };
+  expect_records("uncross", last_state_change(instrument, StateContinuous), expected);
+  void'(need_resting(8, instrument, 20));
+  if (scoreboard.model.best_tick(instrument, SideBuy) >= 0)
+    tb_error("level over 2^32: the uncross left buy orders in the model");
 endtask

@@ -1595,6 +1595,9 @@ package tb_top_pkg;
           "top_seq_raised_disconnect":     test_seq_raised_disconnect();
           "top_seq_watermark_equal":       test_seq_watermark_equal();
           "top_reset_port_kinds":          test_reset_port_kinds();
+          "top_uncross_empty_tick":        test_uncross_empty_tick();
+          "top_uncross_iceberg_refill":    test_uncross_iceberg_refill();
+          "top_level_over_2e32":           test_level_over_2e32();
           default:                         $fatal(1, "unknown test %s", name);
         endcase
       end else begin
