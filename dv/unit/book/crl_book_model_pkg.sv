@@ -50,6 +50,7 @@ package crl_book_model_pkg;
     bit               book_changed[int unsigned];
     int unsigned      high_water;
     int unsigned      free_ids                   [$];
+    int unsigned      scan_floor;
 
     function new(int unsigned orders_count, int unsigned ticks, int unsigned instruments,
                  int unsigned slot_bits, bit iceberg, bit price_band, bit stp, bit auction,
@@ -66,6 +67,7 @@ package crl_book_model_pkg;
       price_base      = base;
       price_step      = step;
       high_water      = 0;
+      scan_floor      = 0;
       for (int unsigned inst = 0; inst < instruments; inst++) begin
         state[inst]        = StateClosed;
         ref_valid[inst]    = 1'b0;
@@ -414,6 +416,7 @@ package crl_book_model_pkg;
 
     function void process(crl_book_msg_t msg, ref crl_result_t results[$]);
       results.delete();
+      scan_floor = 0;
       unique case (msg.kind)
         BkNew:              process_new(msg, results);
         BkCancel, BkModify: process_named(msg, results);
@@ -810,38 +813,30 @@ package crl_book_model_pkg;
       return found;
     endfunction
 
-    // One auction-step record per op: the totals pass takes the bid ticks of
-    // the crossed range two at a time, the evaluation pass the ticks occupied
-    // on either side, also two at a time
-    function void scan_steps(int unsigned inst, int unsigned low, int unsigned high,
-                             ref crl_result_t results[$]);
-      int unsigned bid_ticks;
-      int unsigned any_ticks;
-      crl_result_t result;
-      bid_ticks = 0;
-      any_ticks = 0;
+    // The scan records are left to the testbench, because their number
+    // depends on the schedule. Each op reads at most four level entries, so
+    // the scan takes at least a quarter of the occupied entries in the range.
+    function void scan_steps(int unsigned inst, int unsigned low, int unsigned high);
+      int unsigned entries;
+      entries = 0;
       for (int unsigned tick = low; tick <= high; tick++) begin
-        bit bid;
-        bit ask;
-        bid = !level_empty(level_key(inst, SideBuy, tick));
-        ask = !level_empty(level_key(inst, SideSell, tick));
-        if (bid) bid_ticks++;
-        if (bid || ask) any_ticks++;
+        if (!level_empty(level_key(inst, SideBuy, tick))) entries++;
+        if (!level_empty(level_key(inst, SideSell, tick))) entries++;
       end
-      result      = blank(inst);
-      result.kind = ResStep;
-      repeat ((bid_ticks + 1) / 2 + (any_ticks + 1) / 2) results.push_back(result);
+      scan_floor = (entries + 3) / 4;
     endfunction
 
+    // Volume and imbalance are 64 bits wide, split over two fields each
     function crl_result_t auction_result(crl_res_kind_e kind, int unsigned inst, int unsigned tick,
                                          longint unsigned volume, longint unsigned imbalance);
       crl_result_t result;
-      result          = blank(inst);
-      result.kind     = kind;
-      result.price    = price_base + tick * price_step;
-      result.quantity = QtyW'(volume);
-      result.leaves   = QtyW'(imbalance);
-      result.display  = QtyW'(imbalance);
+      result               = blank(inst);
+      result.kind          = kind;
+      result.price         = price_base + tick * price_step;
+      result.quantity      = volume[31:0];
+      result.order_id      = volume[63:32];
+      result.leaves        = imbalance[31:0];
+      result.contra_leaves = imbalance[63:32];
       return result;
     endfunction
 
@@ -860,20 +855,11 @@ package crl_book_model_pkg;
       end else if (!uncross_tick(msg.instrument, tick, volume, imbalance)) begin
         result.kind = ResIndicative;
       end else begin
-        scan_steps(msg.instrument, low, high, results);
+        scan_steps(msg.instrument, low, high);
         result = auction_result(ResIndicative, msg.instrument, tick, volume, imbalance);
       end
       result.flags.last = 1'b1;
       results.push_back(result);
-    endfunction
-
-    // Auction fills pair the best bid head with the best ask head at the
-    // uncross price until the uncross volume is executed
-    function void take(int unsigned slot, int unsigned quantity);
-      int unsigned from_visible;
-      from_visible = (orders[slot].visible < quantity) ? orders[slot].visible : quantity;
-      orders[slot].visible -= from_visible;
-      orders[slot].hidden -= quantity - from_visible;
     endfunction
 
     function void leave_book(int unsigned slot);
@@ -883,6 +869,59 @@ package crl_book_model_pkg;
       orders.delete(slot);
     endfunction
 
+    // One side at the uncross price from its best level inward, in
+    // price-time priority, one record per resting order taken
+    function void auction_sweep(int unsigned inst, bit side, int unsigned tick,
+                                ref longint unsigned left, ref crl_result_t results[$]);
+      while (left != 0) begin
+        int unsigned level_tick;
+        int unsigned key;
+        int unsigned slot;
+        int unsigned fill;
+        bit          refill;
+        bit          done;
+        crl_result_t result;
+
+        if (!best(inst, side, level_tick)) break;
+        if ((side == SideBuy) ? level_tick < tick : level_tick > tick) break;
+        key  = level_key(inst, side, level_tick);
+        slot = levels[key][0];
+
+        fill = (left < longint'(orders[slot].visible)) ? int'(left) : orders[slot].visible;
+        orders[slot].visible -= fill;
+        left -= fill;
+        refill = en_iceberg && orders[slot].visible == 0 && orders[slot].hidden != 0;
+        done   = orders[slot].visible == 0 && !refill;
+        if (refill) begin
+          int unsigned amount;
+          amount = (orders[slot].peak < orders[slot].hidden) ? orders[slot].peak :
+                   orders[slot].hidden;
+          orders[slot].visible = amount;
+          orders[slot].hidden -= amount;
+          void'(levels[key].pop_front());
+          levels[key].push_back(slot);
+        end
+
+        result                   = blank(inst);
+        result.kind              = ResAuctionFill;
+        result.order_id          = orders[slot].id;
+        result.order_session     = orders[slot].session;
+        result.price             = price_base + tick * price_step;
+        result.quantity          = fill;
+        result.leaves            = orders[slot].visible + orders[slot].hidden;
+        result.display           = orders[slot].visible;
+        result.flags.side        = side;
+        result.flags.refill      = refill;
+        result.flags.was_resting = 1'b1;
+        result.pool_op           = done ? PoolUnlinkFree : PoolNone;
+        results.push_back(result);
+        last_price[inst]   = price_base + tick * price_step;
+        book_changed[inst] = 1'b1;
+        if (done) leave_book(slot);
+      end
+    endfunction
+
+    // The volume is executed twice, once down the bids and once up the asks
     function void uncross(crl_book_msg_t msg, ref crl_result_t results[$]);
       int unsigned     inst;
       int unsigned     low;
@@ -890,54 +929,17 @@ package crl_book_model_pkg;
       int unsigned     tick;
       longint unsigned volume;
       longint unsigned imbalance;
+      longint unsigned left;
       inst = msg.instrument;
       if (!crossed_range(inst, low, high) || !uncross_tick(inst, tick, volume, imbalance)) return;
-      scan_steps(inst, low, high, results);
-      results.push_back(auction_result(ResStep, inst, tick, volume, imbalance));
-      while (volume != 0) begin
-        int unsigned buy_tick;
-        int unsigned sell_tick;
-        int unsigned buy;
-        int unsigned sell;
-        int unsigned quantity;
-        int unsigned buy_left;
-        int unsigned sell_left;
-        crl_result_t result;
-        if (!best(inst, SideBuy, buy_tick) || !best(inst, SideSell, sell_tick)) break;
-        if (buy_tick < tick || sell_tick > tick) break;
-        buy      = levels[level_key(inst, SideBuy, buy_tick)][0];
-        sell     = levels[level_key(inst, SideSell, sell_tick)][0];
-        quantity = orders[buy].visible + orders[buy].hidden;
-        if (orders[sell].visible + orders[sell].hidden < quantity) begin
-          quantity = orders[sell].visible + orders[sell].hidden;
-        end
-        if (volume < quantity) quantity = volume;
-        take(buy, quantity);
-        take(sell, quantity);
-        volume -= quantity;
-        buy_left              = orders[buy].visible + orders[buy].hidden;
-        sell_left             = orders[sell].visible + orders[sell].hidden;
-
-        result                = blank(inst);
-        result.kind           = ResAuctionFill;
-        result.order_id       = orders[buy].id;
-        result.order_session  = orders[buy].session;
-        result.contra_id      = orders[sell].id;
-        result.contra_session = orders[sell].session;
-        result.price          = price_base + tick * price_step;
-        result.quantity       = quantity;
-        result.leaves         = buy_left;
-        result.contra_leaves  = sell_left;
-        result.display        = orders[buy].visible;
-        result.flags.side     = SideBuy;
-        result.pool_op        = (buy_left == 0) ? PoolUnlinkFree : PoolNone;
-        result.free_contra    = sell_left == 0;
-        results.push_back(result);
-        last_price[inst]   = price_base + tick * price_step;
-        book_changed[inst] = 1'b1;
-        if (buy_left == 0) leave_book(buy);
-        if (sell_left == 0) leave_book(sell);
-      end
+      scan_steps(inst, low, high);
+      results.push_back(auction_result(ResUncross, inst, tick, volume, imbalance));
+      left = volume;
+      auction_sweep(inst, SideBuy, tick, left, results);
+      if (left != 0) $fatal(1, "model: bids short of the uncross volume by %0d", left);
+      left = volume;
+      auction_sweep(inst, SideSell, tick, left, results);
+      if (left != 0) $fatal(1, "model: asks short of the uncross volume by %0d", left);
     endfunction
 
     // ------------------------------------------------------------------------

@@ -347,6 +347,9 @@ module tb_crl_book #(
     bit            parked;
     int unsigned   drained;
     int unsigned   late_wait;
+    bit            scan_open;
+    int unsigned   scan_floor;
+    int unsigned   scan_seen;
     crl_ctx_t      ctx;
     crl_result_t   got[$];
     crl_result_t   expected[$];
@@ -530,10 +533,12 @@ module tb_crl_book #(
     end
   end
 
+  // The specification gives no display field for the auction summaries
   function automatic crl_result_t masked(crl_result_t value);
     crl_result_t out;
     out = value;
     if (out.kind != ResState) out.state = StateClosed;
+    if (out.kind inside {ResIndicative, ResUncross}) out.display = '0;
     out.flags.reserved = '0;
     return out;
   endfunction
@@ -562,17 +567,39 @@ module tb_crl_book #(
     );
   endfunction
 
-  function automatic void compare_one(entry_t entry, int unsigned index);
+  // Record of the head against the model. An auction scan may take any
+  // number of step records from the model's floor up, so the leading steps
+  // are counted and the rest compared one to one.
+  function automatic void compare_one(int unsigned index);
     crl_result_t got;
     crl_result_t want;
-    got  = (index < entry.got.size()) ? masked(entry.got[index]) : '0;
-    want = (index < entry.expected.size()) ? masked(entry.expected[index]) : '0;
+    crl_result_t step;
+    got  = (index < window[0].got.size()) ? masked(window[0].got[index]) : '0;
+    step = '0;
+    step.kind       = ResStep;
+    step.instrument = window[0].msg.instrument;
+    if (window[0].scan_open && index < window[0].got.size() && got.kind == ResStep) begin
+      window[0].scan_seen++;
+      want = step;
+    end else begin
+      window[0].scan_open = 1'b0;
+      want = (index - window[0].scan_seen < window[0].expected.size()) ?
+          masked(window[0].expected[index-window[0].scan_seen]) : '0;
+    end
     if (got !== want) begin
-      $error("gseq %0d kind %0d result %0d differs\n  got  %s\n  want %s", entry.msg.gseq,
-             entry.msg.kind, index, show(got), show(want));
+      $error("gseq %0d kind %0d result %0d differs\n  got  %s\n  want %s", window[0].msg.gseq,
+             window[0].msg.kind, index, show(got), show(want));
       errors++;
     end
     checked_results++;
+  endfunction
+
+  function automatic void check_scan_length();
+    if (window[0].scan_seen < window[0].scan_floor) begin
+      $error("gseq %0d: auction scan of %0d steps, at least %0d expected", window[0].msg.gseq,
+             window[0].scan_seen, window[0].scan_floor);
+      errors++;
+    end
   endfunction
 
   // Retire path. Each record of the head is checked as it retires. Valid is
@@ -589,15 +616,18 @@ module tb_crl_book #(
         end
       end else if (window[0].finished || window[0].front_done) begin
         // A record can trail the finish by a few cycles
-        if (window[0].got.size() < window[0].expected.size() &&
+        if (window[0].got.size() < window[0].expected.size() + window[0].scan_seen &&
             window[0].late_wait < SettleCycles) begin
           window[0].late_wait++;
         end else begin
           for (
-              int unsigned index = window[0].drained; index < window[0].expected.size(); index++
+              int unsigned index = window[0].drained;
+              index < window[0].expected.size() + window[0].scan_seen;
+              index++
           ) begin
-            compare_one(window[0], index);
+            compare_one(index);
           end
+          check_scan_length();
           void'(window.pop_front());
           retired++;
           last_progress = cycle;
@@ -608,7 +638,7 @@ module tb_crl_book #(
 
   always @(posedge clk) begin
     if (rst_n && retire_valid && retire_ready) begin
-      compare_one(window[0], window[0].drained);
+      compare_one(window[0].drained);
       window[0].drained++;
       retire_valid <= 1'b0;
       last_progress = cycle;
@@ -662,6 +692,9 @@ module tb_crl_book #(
     entry.parked         = 1'b0;
     entry.drained        = 0;
     entry.late_wait      = 0;
+    entry.scan_open      = 1'b0;
+    entry.scan_floor     = 0;
+    entry.scan_seen      = 0;
     entry.ctx            = '0;
 
     if (msg.kind == BkNew) begin
@@ -711,7 +744,9 @@ module tb_crl_book #(
 
     entry.msg = msg;
     model.process(msg, entry.expected);
-    last_expected = entry.expected;
+    entry.scan_open  = msg.kind inside {BkIndicative, BkState};
+    entry.scan_floor = model.scan_floor;
+    last_expected    = entry.expected;
     last_id       = msg.order_id;
     if ($test$plusargs("trace")) begin
       $display("[%0d] gseq %0d kind %0d inst %0d sess %0d id %0h tick %0d qty %0d", cycle, msg.gseq,
@@ -1976,8 +2011,8 @@ module tb_crl_book #(
     release_message(new_order(1, 1, SideBuy, MidTick, 10));
     release_message(new_order(1, 2, SideSell, MidTick - 1, 15));
     release_message(state_msg(1, StateContinuous));
-    if (count_kind(ResAuctionFill) != 2) begin
-      $error("model uncross is not two fills");
+    if (count_kind(ResAuctionFill) != 3) begin
+      $error("model uncross is not three fills");
       errors++;
     end
     wait_idle();
@@ -1991,8 +2026,8 @@ module tb_crl_book #(
     release_message(new_order(1, 1, SideBuy, MidTick, 5));
     release_message(new_order(1, 2, SideSell, MidTick - 1, 20));
     release_message(state_msg(1, StateContinuous));
-    if (count_kind(ResAuctionFill) != 2) begin
-      $error("model uncross across two bid levels is not two fills");
+    if (count_kind(ResAuctionFill) != 3) begin
+      $error("model uncross across two bid levels is not three fills");
       errors++;
     end
     wait_idle();
@@ -2176,9 +2211,9 @@ module tb_crl_book #(
       release_message(state_msg(1, StateContinuous));
       fill  = last_expected[last_expected.size()-2];
       fills = count_kind(ResAuctionFill);
-      if (fills != 1 || fill.quantity != 100 || fill.price != price ||
+      if (fills != 2 || fill.quantity != 100 || fill.price != price ||
           last_expected[last_expected.size()-1].kind != ResState) begin
-        $error("round %0d: model uncross is not one fill of 100 at tick %0d", round,
+        $error("round %0d: model uncross is not a fill of 100 per side at tick %0d", round,
                expected[round]);
         errors++;
       end
@@ -2291,6 +2326,258 @@ module tb_crl_book #(
     end
   endtask
 
+  // --------------------------------------------------------------------------
+  // Bypass tests
+  // --------------------------------------------------------------------------
+
+  // Rows that the reset walk leaves alone must power up with random contents,
+  // so that a read that misses a pending write returns garbage
+  task automatic check_random_start();
+    int unsigned next_rows;
+    int unsigned prev_rows;
+    int unsigned level_rows;
+    next_rows  = 0;
+    prev_rows  = 0;
+    level_rows = 0;
+    for (int unsigned slot = 0; slot < Cfg.NumOrders; slot++) begin
+      if (u_order_pool.u_next_ram.gen_array.memory_q[slot] != '0) next_rows++;
+      if (u_order_pool.u_prev_ram.gen_array.memory_q[slot] != '0) prev_rows++;
+    end
+    for (int unsigned row = 0; row < 2 * Cfg.NumInstruments * Cfg.NumTicks; row++) begin
+      if (u_ladder.u_level_ram.gen_array.memory_q[row] != '0) level_rows++;
+    end
+    $display("random start: %0d next, %0d prev and %0d level rows nonzero", next_rows, prev_rows,
+             level_rows);
+    if (next_rows == 0 || prev_rows == 0 || level_rows == 0) begin
+      $error("RAM contents start at zero; run with +verilator+rand+reset+2");
+      errors++;
+    end
+  endtask
+
+  // One resting order on each filler instrument, so that filler messages
+  // between the ops under test are single-op cancels and adds
+  task automatic filler(int unsigned count);
+    for (int unsigned number = 0; number < count; number++) begin
+      release_message(new_order(3 + number % (NumRateInstruments - 3), number % 4, SideBuy,
+                                MidTick - 6 - number % 3, 1));
+    end
+  endtask
+
+  // Two neighbours of one queue cancelled in consecutive slots of their
+  // instrument, with 0 to 3 single-op messages of other instruments between
+  task automatic test_bypass_neighbours(int unsigned rounds);
+    stall_percent        = 0;
+    retire_delay_percent = 0;
+    open_instruments(NumTestInstruments, NumRateInstruments);
+    for (int unsigned round = 0; round < rounds; round++) begin
+      int unsigned ids     [6];
+      int unsigned sessions[6];
+      int unsigned first;
+      int unsigned second;
+      int unsigned between;
+      bit          side;
+      int unsigned tick;
+      side    = round % 2;
+      tick    = side ? MidTick + 1 : MidTick - 1;
+      first   = round % 5;
+      second  = first + 1;
+      between = (round / 2) % 4;
+      for (int unsigned index = 0; index < 6; index++) begin
+        sessions[index] = $urandom_range(NumTestSessions - 1);
+        release_message(new_order(0, sessions[index], side, tick, 1 + $urandom_range(9)));
+        ids[index] = last_id;
+      end
+      wait_idle();
+      if ((round / 5) % 2) begin
+        first  = second;
+        second = first - 1;
+      end
+      release_message(named(BkCancel, 0, sessions[first], ids[first]));
+      filler(between);
+      release_message(named(BkCancel, 0, sessions[second], ids[second]));
+      filler(3 - between);
+      wait_idle();
+      check_book(0);
+      sweep_clean(0);
+    end
+  endtask
+
+  // A sweep of one level, each continuation reading the level entry and the
+  // head order that the op before it still writes, with and without other
+  // instruments taking the slots between
+  task automatic test_bypass_sweep(int unsigned rounds);
+    stall_percent        = 0;
+    retire_delay_percent = 0;
+    open_instruments(NumTestInstruments, NumRateInstruments);
+    for (int unsigned round = 0; round < rounds; round++) begin
+      int unsigned total;
+      int unsigned count;
+      total = 0;
+      count = 4 + round % 4;
+      for (int unsigned index = 0; index < count; index++) begin
+        int unsigned quantity;
+        quantity = 1 + $urandom_range(3);
+        if (Cfg.EnIceberg && index == 1) begin
+          release_message(new_order(0, 1, SideSell, MidTick, 3 * quantity, OrdIceberg, TifDay,
+                                    1'b0, quantity));
+          total += 3 * quantity;
+        end else begin
+          release_message(new_order(0, 2 + index % 2, SideSell, MidTick, quantity));
+          total += quantity;
+        end
+      end
+      wait_idle();
+      release_message(new_order(0, 0, SideBuy, MidTick, total - round % 2));
+      filler(round % 3 == 0 ? 0 : 2 + round % 5);
+      release_message(new_order(0, 0, SideBuy, MidTick, 2, OrdLimit, TifIoc));
+      wait_idle();
+      check_book(0);
+      sweep_clean(0);
+    end
+  endtask
+
+  // A sweep that empties a level with one op while its next op moves to the
+  // next occupied tick, over adjacent ticks and over gaps
+  task automatic test_bypass_level_move(int unsigned rounds);
+    stall_percent        = 0;
+    retire_delay_percent = 0;
+    open_instruments(NumTestInstruments, NumRateInstruments);
+    for (int unsigned round = 0; round < rounds; round++) begin
+      int unsigned gap;
+      int unsigned levels;
+      int unsigned total;
+      bit          side;
+      side   = round % 2;
+      gap    = 1 + (round / 2) % 3;
+      levels = 3 + round % 3;
+      total  = 0;
+      for (int unsigned level = 0; level < levels; level++) begin
+        int unsigned tick;
+        tick = side ? MidTick + level * gap : MidTick - level * gap;
+        release_message(new_order(0, 1 + level % 3, side, tick, 1 + level));
+        total += 1 + level;
+        if (level == levels - 1) begin
+          release_message(new_order(0, 2, side, tick, 4));
+          total += 4;
+        end
+      end
+      wait_idle();
+      release_message(new_order(0, 0, !side, 0, total - 2, OrdMarket, TifIoc));
+      filler(round % 4);
+      release_message(new_order(0, 3, !side, 0, 1, OrdMarket, TifIoc));
+      wait_idle();
+      check_book(0);
+      expect_rows(0);
+      sweep_clean(0);
+    end
+  endtask
+
+  // A session mass cancel whose walk comes back to an instrument one or two
+  // orders later, in one queue and in neighbouring levels
+  task automatic test_bypass_mass_return(int unsigned rounds);
+    for (int unsigned round = 0; round < rounds; round++) begin
+      int unsigned count;
+      count = 6 + $urandom_range(6);
+      for (int unsigned number = 0; number < count; number++) begin
+        int unsigned inst;
+        int unsigned tick;
+        bit          side;
+        inst = ($urandom_range(2) == 0) ? 1 + $urandom_range(1) : 0;
+        side = $urandom_range(1);
+        tick = side ? MidTick + 1 + $urandom_range(1) : MidTick - 1 - $urandom_range(1);
+        if ($urandom_range(2) == 0) begin
+          release_message(new_order(inst, 2 + $urandom_range(1), side, tick, 1 + $urandom_range(5)));
+        end
+        release_message(new_order(inst, 1, side, tick, 1 + $urandom_range(5)));
+      end
+      wait_idle();
+      release_message(mass_msg(1));
+      release_message(new_order(0, 3, SideBuy, MidTick + 2, 1));
+      release_message(new_order(0, 3, SideSell, MidTick - 2, 1));
+      wait_idle();
+      for (int unsigned inst = 0; inst < NumTestInstruments; inst++) begin
+        check_book(inst);
+        expect_rows(inst);
+        sweep_clean(inst);
+      end
+    end
+  endtask
+
+  // Icebergs at the uncross level refill to its tail while the buy sweep is
+  // still taking that level, and once alone at a sell level
+  task automatic test_uncross_refill();
+    int unsigned refills;
+    int unsigned uncross;
+    release_message(state_msg(1, StateCall));
+    release_message(new_order(1, 0, SideBuy, MidTick, 30, OrdIceberg, TifDay, 1'b0, 5));
+    release_message(new_order(1, 1, SideBuy, MidTick, 7));
+    release_message(new_order(1, 2, SideBuy, MidTick, 20, OrdIceberg, TifDay, 1'b0, 4));
+    release_message(new_order(1, 3, SideBuy, MidTick + 1, 3));
+    release_message(new_order(1, 1, SideSell, MidTick - 1, 25, OrdIceberg, TifDay, 1'b0, 6));
+    release_message(new_order(1, 3, SideSell, MidTick, 19));
+    release_message(indicative_msg(1));
+    release_message(state_msg(1, StateContinuous));
+    refills = 0;
+    uncross = 0;
+    foreach (last_expected[index]) begin
+      if (last_expected[index].kind == ResAuctionFill && last_expected[index].flags.refill)
+        refills++;
+      if (last_expected[index].kind == ResUncross) uncross++;
+    end
+    if (uncross != 1 || refills < 4) begin
+      $error("model uncross gives %0d uncross records and %0d refills", uncross, refills);
+      errors++;
+    end
+    wait_idle();
+    check_book(1);
+    expect_rows(1);
+    expect_dyn(1, 1'b0);
+    sweep_clean(1);
+  endtask
+
+  // One level holds more than 2^32 units. It is swept in continuous
+  // trading, then built again on both sides in call and uncrossed.
+  task automatic test_wide_level();
+    int unsigned big;
+    crl_result_t summary;
+    big = 32'h7000_0000;
+    for (int unsigned index = 0; index < 3; index++) begin
+      release_message(new_order(0, 1 + index, SideSell, MidTick, big));
+    end
+    wait_idle();
+    check_book(0);
+    release_message(new_order(0, 0, SideBuy, MidTick, 32'hFFFF_FFF0, OrdLimit, TifIoc));
+    wait_idle();
+    check_book(0);
+    release_message(new_order(0, 0, SideBuy, MidTick, 32'hFFFF_FFF0, OrdLimit, TifIoc));
+    wait_idle();
+    expect_empty(0, SideSell);
+
+    release_message(state_msg(1, StateCall));
+    for (int unsigned index = 0; index < 3; index++) begin
+      release_message(new_order(1, index, SideBuy, MidTick, big));
+      release_message(new_order(1, 1 + index, SideSell, MidTick - 1, big + index));
+    end
+    release_message(new_order(1, 3, SideSell, MidTick - 2, 5));
+    release_message(indicative_msg(1));
+    summary = last_expected[last_expected.size()-1];
+    if (summary.kind != ResIndicative || summary.order_id != 1) begin
+      $error("model indicative volume does not pass 2^32");
+      errors++;
+    end
+    wait_idle();
+    check_book(1);
+    release_message(state_msg(1, StateContinuous));
+    wait_idle();
+    check_book(1);
+    expect_rows(1);
+    expect_dyn(1, 1'b0);
+    release_message(mass_inst_msg(1, 0, 1'b1));
+    wait_idle();
+    expect_empty(1, SideBuy);
+    expect_empty(1, SideSell);
+  endtask
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("messages=%d", messages));
@@ -2316,6 +2603,7 @@ module tb_crl_book #(
       dyn_table[inst] = '0;
     end
 
+    check_random_start();
     repeat (5) step();
     rst_n = 1'b1;
     while (!(pool_init_done && ladder_init_done)) step();
@@ -2373,6 +2661,12 @@ module tb_crl_book #(
       "mass_one_inst": test_mass_session_one(messages);
       "fok_hidden":    test_fok_hidden_behind_own();
       "after_reset":   test_after_reset();
+      "bypass_cancel": test_bypass_neighbours(messages);
+      "bypass_sweep":  test_bypass_sweep(messages);
+      "bypass_level":  test_bypass_level_move(messages);
+      "bypass_mass":   test_bypass_mass_return(messages);
+      "uncross_ice":   test_uncross_refill();
+      "wide_level":    test_wide_level();
       default:         $fatal(1, "unknown test %s", test_name);
     endcase
     wait_idle();
