@@ -574,8 +574,8 @@ module tb_crl_book #(
     crl_result_t got;
     crl_result_t want;
     crl_result_t step;
-    got  = (index < window[0].got.size()) ? masked(window[0].got[index]) : '0;
-    step = '0;
+    got             = (index < window[0].got.size()) ? masked(window[0].got[index]) : '0;
+    step            = '0;
     step.kind       = ResStep;
     step.instrument = window[0].msg.instrument;
     if (window[0].scan_open && index < window[0].got.size() && got.kind == ResStep) begin
@@ -747,7 +747,7 @@ module tb_crl_book #(
     entry.scan_open  = msg.kind inside {BkIndicative, BkState};
     entry.scan_floor = model.scan_floor;
     last_expected    = entry.expected;
-    last_id       = msg.order_id;
+    last_id          = msg.order_id;
     if ($test$plusargs("trace")) begin
       $display("[%0d] gseq %0d kind %0d inst %0d sess %0d id %0h tick %0d qty %0d", cycle, msg.gseq,
                msg.kind, msg.instrument, msg.session, msg.order_id, msg.tick, msg.quantity);
