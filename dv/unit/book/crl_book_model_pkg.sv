@@ -931,7 +931,13 @@ package crl_book_model_pkg;
       longint unsigned imbalance;
       longint unsigned left;
       inst = msg.instrument;
-      if (!crossed_range(inst, low, high) || !uncross_tick(inst, tick, volume, imbalance)) return;
+      // A book that does not cross still gets its uncross record, all zero
+      if (!crossed_range(inst, low, high) || !uncross_tick(inst, tick, volume, imbalance)) begin
+        result      = blank(inst);
+        result.kind = ResUncross;
+        results.push_back(result);
+        return;
+      end
       scan_steps(inst, low, high);
       results.push_back(auction_result(ResUncross, inst, tick, volume, imbalance));
       left = volume;

@@ -682,6 +682,8 @@ module tb_crl_book #(
     msg.rob_index = next_rob;
     msg.gseq      = next_gseq;
     msg.timestamp = next_gseq * 10;
+    msg.base_price = PriceBase;
+    msg.tick_size  = 16'(PriceStep);
     next_rob      = RobW'((next_rob + 1) % Cfg.MaxInFlight);
     next_gseq++;
     entry.front_done     = 1'b0;
