@@ -450,18 +450,44 @@ package crl_pkg;
   // Feed flags byte
   localparam int unsigned FeedFlagSide      = 0;
   localparam int unsigned FeedFlagAggressor = 1;
+  localparam int unsigned FeedFlagUncross   = 2;
 
+  // Whole feed event as up to four beats; beats past the event's length are
+  // not sent. Bits [127:96] hold the order ID, or the state or price of an
+  // event without an order.
   typedef struct packed {
+    logic [63:0] imbalance;
     logic [31:0] aux;
-    logic [31:0] quantity;
-    logic [31:0] price;
+    logic [31:0] value;
     logic [31:0] order_id;
-    logic [63:0] timestamp;
+    logic [31:0] time_offset;
     logic [31:0] channel_seq;
     logic [15:0] instrument;
     logic [7:0]  flags;
     logic [7:0]  event_type;
   } crl_feed_t;
+
+  localparam int unsigned FeedBeatW = 2;
+
+  // Index of the last beat of each event type
+  function automatic logic [FeedBeatW-1:0] feed_last_beat(logic [7:0] event_type);
+    case (event_type)
+      FeedState, FeedTime: return FeedBeatW'(1);
+      FeedIndicative:      return FeedBeatW'(3);
+      default:             return FeedBeatW'(2);
+    endcase
+  endfunction
+
+  // Feed queue entry: one event and, when its channel needs one first, the
+  // FeedTime event that goes ahead of it
+  typedef struct packed {
+    logic                 time_event;
+    logic [31:0]          time_seq;
+    logic [31:0]          time_high;
+    logic [FeedBeatW-1:0] last_beat;
+    logic [ChannelW-1:0]  channel;
+    crl_feed_t            feed;
+  } crl_feed_entry_t;
 
   // --------------------------------------------------------------------------
   // Journal records

@@ -153,23 +153,25 @@ module crl_report #(
   // Stage 0: map the result, read the tables
   // --------------------------------------------------------------------------
 
-  logic        map_first_valid;
-  crl_report_t map_first;
-  logic        map_second_valid;
-  crl_report_t map_second;
-  logic        map_feed_valid;
-  crl_feed_t   map_feed;
+  logic                        map_first_valid;
+  crl_report_t                 map_first;
+  logic                        map_second_valid;
+  crl_report_t                 map_second;
+  logic                        map_feed_valid;
+  crl_feed_t                   map_feed;
+  logic        [FeedBeatW-1:0] map_feed_last_beat;
 
   crl_report_map #(
       .Cfg(Cfg)
   ) u_map (
-      .retire_i      (head),
-      .first_valid_o (map_first_valid),
-      .first_o       (map_first),
-      .second_valid_o(map_second_valid),
-      .second_o      (map_second),
-      .feed_valid_o  (map_feed_valid),
-      .feed_o        (map_feed)
+      .retire_i        (head),
+      .first_valid_o   (map_first_valid),
+      .first_o         (map_first),
+      .second_valid_o  (map_second_valid),
+      .second_o        (map_second),
+      .feed_valid_o    (map_feed_valid),
+      .feed_o          (map_feed),
+      .feed_last_beat_o(map_feed_last_beat)
   );
 
   logic s1_ready;
@@ -268,19 +270,21 @@ module crl_report #(
   // Stage 1: resolve ports and channel
   // --------------------------------------------------------------------------
 
-  logic               s1_valid_q;
-  logic               s1_first_valid_q;
-  logic               s1_first_known_q;
-  crl_report_t        s1_first_q;
-  logic               s1_second_valid_q;
-  logic               s1_second_known_q;
-  crl_report_t        s1_second_q;
-  logic               s1_feed_valid_q;
-  crl_feed_t          s1_feed_q;
-  logic        [31:0] s1_units_q;
-  logic               s1_suppress_q;
-  logic               s2_ready;
-  logic               s1_advance;
+  logic                        s1_valid_q;
+  logic                        s1_first_valid_q;
+  logic                        s1_first_known_q;
+  crl_report_t                 s1_first_q;
+  logic                        s1_second_valid_q;
+  logic                        s1_second_known_q;
+  crl_report_t                 s1_second_q;
+  logic                        s1_feed_valid_q;
+  crl_feed_t                   s1_feed_q;
+  logic        [FeedBeatW-1:0] s1_feed_last_beat_q;
+  logic        [         31:0] s1_time_high_q;
+  logic        [         31:0] s1_units_q;
+  logic                        s1_suppress_q;
+  logic                        s2_ready;
+  logic                        s1_advance;
 
   assign s1_advance = s1_valid_q & s2_ready;
   assign s1_ready   = !s1_valid_q | s2_ready;
@@ -295,16 +299,18 @@ module crl_report #(
 
   always_ff @(posedge clk_i) begin
     if (head_pop) begin
-      s1_first_valid_q  <= map_first_valid;
-      s1_first_known_q  <= (32'(map_first.session) < NumSessions);
-      s1_first_q        <= map_first;
-      s1_second_valid_q <= map_second_valid;
-      s1_second_known_q <= (32'(map_second.session) < NumSessions);
-      s1_second_q       <= map_second;
-      s1_feed_valid_q   <= map_feed_valid;
-      s1_feed_q         <= map_feed;
-      s1_units_q        <= head.journal_units;
-      s1_suppress_q     <= queue_out.suppress;
+      s1_first_valid_q    <= map_first_valid;
+      s1_first_known_q    <= (32'(map_first.session) < NumSessions);
+      s1_first_q          <= map_first;
+      s1_second_valid_q   <= map_second_valid;
+      s1_second_known_q   <= (32'(map_second.session) < NumSessions);
+      s1_second_q         <= map_second;
+      s1_feed_valid_q     <= map_feed_valid;
+      s1_feed_q           <= map_feed;
+      s1_feed_last_beat_q <= map_feed_last_beat;
+      s1_time_high_q      <= head.frame.timestamp[63:32];
+      s1_units_q          <= head.journal_units;
+      s1_suppress_q       <= queue_out.suppress;
     end
   end
 
@@ -316,25 +322,27 @@ module crl_report #(
   // Stage 2: channel sequence, hold and push
   // --------------------------------------------------------------------------
 
-  logic                       s2_valid_q;
-  logic                       first_pending_q;
-  logic                       first_bound_q;
-  logic        [PortSelW-1:0] first_port_q;
-  crl_report_t                first_report_q;
-  logic                       second_pending_q;
-  logic                       second_bound_q;
-  logic        [PortSelW-1:0] second_port_q;
-  crl_report_t                second_report_q;
-  logic                       feed_pending_q;
-  crl_feed_t                  feed_event_q;
-  logic        [ChannelW-1:0] feed_channel_q;
-  logic        [        31:0] s2_units_q;
-  logic                       s2_suppress_q;
+  logic                        s2_valid_q;
+  logic                        first_pending_q;
+  logic                        first_bound_q;
+  logic        [ PortSelW-1:0] first_port_q;
+  crl_report_t                 first_report_q;
+  logic                        second_pending_q;
+  logic                        second_bound_q;
+  logic        [ PortSelW-1:0] second_port_q;
+  crl_report_t                 second_report_q;
+  logic                        feed_pending_q;
+  crl_feed_t                   feed_event_q;
+  logic        [FeedBeatW-1:0] feed_last_beat_q;
+  logic        [         31:0] feed_time_high_q;
+  logic        [ ChannelW-1:0] feed_channel_q;
+  logic        [         31:0] s2_units_q;
+  logic                        s2_suppress_q;
 
-  logic                       first_go;
-  logic                       second_go;
-  logic                       feed_go;
-  logic                       s2_done;
+  logic                        first_go;
+  logic                        second_go;
+  logic                        feed_go;
+  logic                        s2_done;
 
   // Stage 2 takes a beat only when it is empty. The port arbitration then
   // never reaches the table reads and the stage 1 enables in the same cycle,
@@ -372,68 +380,82 @@ module crl_report #(
 
   always_ff @(posedge clk_i) begin
     if (s1_advance) begin
-      first_bound_q   <= s1_first_known_q & first_row.bound;
-      first_port_q    <= first_row.port;
-      first_report_q  <= s1_first_q;
-      second_bound_q  <= s1_second_known_q & second_row.bound;
-      second_port_q   <= second_row.port;
-      second_report_q <= s1_second_q;
-      feed_event_q    <= s1_feed_q;
-      feed_channel_q  <= channel_row;
-      s2_units_q      <= s1_units_q;
-      s2_suppress_q   <= s1_suppress_q;
+      first_bound_q    <= s1_first_known_q & first_row.bound;
+      first_port_q     <= first_row.port;
+      first_report_q   <= s1_first_q;
+      second_bound_q   <= s1_second_known_q & second_row.bound;
+      second_port_q    <= second_row.port;
+      second_report_q  <= s1_second_q;
+      feed_event_q     <= s1_feed_q;
+      feed_last_beat_q <= s1_feed_last_beat_q;
+      feed_time_high_q <= s1_time_high_q;
+      feed_channel_q   <= channel_row;
+      s2_units_q       <= s1_units_q;
+      s2_suppress_q    <= s1_suppress_q;
     end
   end
 
-  // Channel sequence numbers. A read that meets the previous event's write
-  // returns the old value, so the newest write is kept and forwarded.
-  logic [        31:0] sequence_rdata;
-  logic                last_valid_q;
-  logic [ChannelW-1:0] last_channel_q;
-  logic [        31:0] last_value_q;
-  logic [        31:0] channel_seq;
-  logic                sequence_we;
-  logic [ChannelW-1:0] sequence_waddr;
-  logic [        31:0] sequence_wdata;
+  // --------------------------------------------------------------------------
+  // Channel sequence and time
+  // --------------------------------------------------------------------------
 
-  assign channel_seq = ((last_valid_q && last_channel_q == feed_channel_q) ? last_value_q :
-                                                                             sequence_rdata) + 1'b1;
+  typedef struct packed {
+    logic [31:0] time_high;
+    logic [31:0] seq;
+  } channel_state_t;
+
+  // A row is read when stage 2 is empty and written only from stage 2, so
+  // every read follows the write of the event before it.
+  channel_state_t                   state_rdata;
+  channel_state_t                   state_wdata;
+  logic                             sequence_we;
+  logic           [   ChannelW-1:0] sequence_waddr;
+  logic           [NumChannels-1:0] channel_known_q;
+  logic                             time_event;
+  logic           [           31:0] time_seq;
+  logic           [           31:0] skip_seq;
+  logic           [           31:0] channel_seq;
+
+  // Both sums are formed ahead of the time compare, which only selects one
+  assign time_event  = !channel_known_q[feed_channel_q] |
+                       (state_rdata.time_high != feed_time_high_q);
+  assign time_seq = state_rdata.seq + 1'b1;
+  assign skip_seq = {state_rdata.seq[31:1] + 1'b1, state_rdata.seq[0]};
+  assign channel_seq = time_event ? skip_seq : time_seq;
 
   always_comb begin
     if (walking_q) begin
       sequence_we    = (32'(walk_q) < NumChannels);
       sequence_waddr = ChannelW'(walk_q);
-      sequence_wdata = '0;
+      state_wdata  = '0;
     end else begin
-      sequence_we    = feed_go;
-      sequence_waddr = feed_channel_q;
-      sequence_wdata = channel_seq;
+      sequence_we           = feed_go;
+      sequence_waddr        = feed_channel_q;
+      state_wdata.time_high = feed_time_high_q;
+      state_wdata.seq       = channel_seq;
     end
   end
 
+  // The first event of a channel after reset always gets a FeedTime
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_valid_q   <= 1'b0;
-      last_channel_q <= '0;
-      last_value_q   <= '0;
+      channel_known_q <= '0;
     end else if (feed_go) begin
-      last_valid_q   <= 1'b1;
-      last_channel_q <= feed_channel_q;
-      last_value_q   <= channel_seq;
+      channel_known_q[feed_channel_q] <= 1'b1;
     end
   end
 
   crl_ram_1r1w #(
       .Depth(NumChannels),
-      .Width(32)
+      .Width($bits(channel_state_t))
   ) u_channel_sequence (
       .clk_i  (clk_i),
       .re_i   (s1_advance),
       .raddr_i(sequence_raddr),
-      .rdata_o(sequence_rdata),
+      .rdata_o(state_rdata),
       .we_i   (sequence_we),
       .waddr_i(sequence_waddr),
-      .wdata_i(sequence_wdata)
+      .wdata_i(state_wdata)
   );
 
   // Durable output holds the beat until its own result record is committed.
@@ -617,42 +639,42 @@ module crl_report #(
   // Feed
   // --------------------------------------------------------------------------
 
-  crl_feed_t                           feed_out;
-  logic                                feed_tvalid;
-  logic      [              BeatW-1:0] feed_tdata;
-  logic                                feed_tlast;
-  logic      [                    7:0] feed_tdest;
-  logic                                feed_push;
-  logic      [$clog2(FeedDepth+1)-1:0] unused_feed_count;
-  logic                                unused_feed_drain;
+  crl_feed_entry_t             feed_entry;
+  logic                        feed_push;
+  logic                        feed_sent;
+  logic                        feed_tvalid;
+  logic            [BeatW-1:0] feed_tdata;
+  logic                        feed_tlast;
+  logic            [      7:0] feed_tdest;
 
   always_comb begin
-    feed_out             = feed_event_q;
-    feed_out.channel_seq = channel_seq;
+    feed_entry                  = '0;
+    feed_entry.time_event       = time_event;
+    feed_entry.time_seq         = time_seq;
+    feed_entry.time_high        = feed_time_high_q;
+    feed_entry.last_beat        = feed_last_beat_q;
+    feed_entry.channel          = feed_channel_q;
+    feed_entry.feed             = feed_event_q;
+    feed_entry.feed.channel_seq = channel_seq;
   end
 
   assign feed_push = feed_go & !s2_suppress_q;
 
-  crl_report_serial #(
-      .Cfg  (Cfg),
+  crl_report_feed #(
       .Depth(FeedDepth)
   ) u_feed (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .ready_i       (ready_i),
-      .failed_i      (1'b0),
-      .in_valid_i    (feed_push),
-      .in_ready_o    (feed_ready),
-      .in_frame_i    (feed_out),
-      .in_dest_i     (8'(feed_channel_q)),
-      .tvalid_o      (feed_tvalid),
-      .tdata_o       (feed_tdata),
-      .tlast_o       (feed_tlast),
-      .tdest_o       (feed_tdest),
-      .tready_i      (feed_rsp_i.tready),
-      .count_o       (unused_feed_count),
-      .drain_enable_i(1'b0),
-      .drain_o       (unused_feed_drain)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .ready_i   (ready_i),
+      .in_valid_i(feed_push),
+      .in_ready_o(feed_ready),
+      .in_entry_i(feed_entry),
+      .tvalid_o  (feed_tvalid),
+      .tdata_o   (feed_tdata),
+      .tlast_o   (feed_tlast),
+      .tdest_o   (feed_tdest),
+      .tready_i  (feed_rsp_i.tready),
+      .sent_o    (feed_sent)
   );
 
   always_comb begin
@@ -687,7 +709,7 @@ module crl_report #(
   always_comb begin
     events_o             = '0;
     events_o.report_drop = (drop_pending_q != '0);
-    events_o.feed_event  = feed_push;
+    events_o.feed_event  = feed_sent;
   end
 
   // --------------------------------------------------------------------------

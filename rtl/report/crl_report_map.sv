@@ -10,12 +10,13 @@ module crl_report_map #(
     input crl_pkg::crl_retire_t retire_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    output logic                 first_valid_o,
-    output crl_pkg::crl_report_t first_o,
-    output logic                 second_valid_o,
-    output crl_pkg::crl_report_t second_o,
-    output logic                 feed_valid_o,
-    output crl_pkg::crl_feed_t   feed_o
+    output logic                                          first_valid_o,
+    output crl_pkg::crl_report_t                          first_o,
+    output logic                                          second_valid_o,
+    output crl_pkg::crl_report_t                          second_o,
+    output logic                                          feed_valid_o,
+    output crl_pkg::crl_feed_t                            feed_o,
+    output logic                 [crl_pkg::FeedBeatW-1:0] feed_last_beat_o
 );
 
   import crl_pkg::*;
@@ -32,8 +33,6 @@ module crl_report_map #(
   logic           [15:0] order_session;
   logic           [15:0] contra_session;
   logic           [31:0] order_seq;
-  logic           [31:0] buy_id;
-  logic           [31:0] sell_id;
   logic           [ 7:0] side_flags;
   crl_report_t           report_base;
   crl_report_t           decrement_report;
@@ -52,8 +51,6 @@ module crl_report_map #(
   assign order_seq = (!from_control && order_session == header.session) ? header.session_seq :
                                                                           32'd0;
 
-  assign buy_id = (result.flags.side == SideBuy) ? result.order_id : result.contra_id;
-  assign sell_id = (result.flags.side == SideBuy) ? result.contra_id : result.order_id;
   assign side_flags = 8'(result.flags.side) << FeedFlagSide;
 
   always_comb begin
@@ -64,9 +61,8 @@ module crl_report_map #(
 
     feed_base              = '0;
     feed_base.instrument   = 16'(result.instrument);
-    feed_base.timestamp    = retire_i.frame.timestamp;
+    feed_base.time_offset  = retire_i.frame.timestamp[31:0];
     feed_base.order_id     = result.order_id;
-    feed_base.price        = result.price;
     feed_base.flags        = side_flags;
   end
 
@@ -104,7 +100,8 @@ module crl_report_map #(
         first_o.body.leaves   = result.leaves;
         feed_valid_o          = 1'b1;
         feed_o.event_type     = FeedAdd;
-        feed_o.quantity       = result.display;
+        feed_o.value          = result.price;
+        feed_o.aux            = result.display;
       end
 
       ResFill: begin
@@ -125,7 +122,7 @@ module crl_report_map #(
         second_o.body.leaves            = result.leaves;
         feed_valid_o                    = 1'b1;
         feed_o.event_type               = result.flags.refill ? FeedExecReplenish : FeedExecute;
-        feed_o.quantity                 = result.quantity;
+        feed_o.value                    = result.quantity;
         feed_o.aux                      = result.display;
         feed_o.flags[FeedFlagAggressor] = !result.flags.side;
       end
@@ -141,7 +138,7 @@ module crl_report_map #(
         second_o              = decrement_report;
         feed_valid_o          = result.flags.was_resting;
         feed_o.event_type     = FeedDelete;
-        feed_o.quantity       = result.display;
+        feed_o.value          = result.display;
       end
 
       ResReduce: begin
@@ -156,14 +153,14 @@ module crl_report_map #(
         second_o              = decrement_report;
         feed_valid_o          = (result.quantity != '0);
         feed_o.event_type     = FeedReduce;
-        feed_o.quantity       = result.quantity;
+        feed_o.value          = result.quantity;
         feed_o.aux            = result.display;
       end
 
       ResUnlink: begin
         feed_valid_o      = 1'b1;
         feed_o.event_type = FeedDelete;
-        feed_o.quantity   = result.display;
+        feed_o.value      = result.display;
       end
 
       ResReject: begin
@@ -178,42 +175,45 @@ module crl_report_map #(
       ResState: begin
         feed_valid_o      = 1'b1;
         feed_o.event_type = FeedState;
-        feed_o.order_id   = '0;
-        feed_o.price      = '0;
         feed_o.flags      = '0;
-        feed_o.aux        = 32'(result.state);
+        feed_o.order_id   = 32'(result.state);
       end
 
+      // The volume is 64 bits, split over quantity and order_id
       ResIndicative: begin
         feed_valid_o      = 1'b1;
         feed_o.event_type = FeedIndicative;
-        feed_o.order_id   = '0;
         feed_o.flags      = '0;
-        feed_o.quantity   = result.quantity;
-        feed_o.aux        = result.leaves;
+        feed_o.order_id   = result.price;
+        feed_o.value      = result.quantity;
+        feed_o.aux        = result.order_id;
+        feed_o.imbalance  = {result.contra_leaves, result.leaves};
       end
 
+      ResUncross: begin
+        feed_valid_o      = 1'b1;
+        feed_o.event_type = FeedUncross;
+        feed_o.flags      = '0;
+        feed_o.order_id   = result.price;
+        feed_o.value      = result.quantity;
+        feed_o.aux        = result.order_id;
+      end
+
+      // One resting order per record; the price is the uncross price of the
+      // FeedUncross event ahead of it
       ResAuctionFill: begin
-        first_valid_o          = 1'b1;
-        first_o.report_type    = RptFill;
-        first_o.reason         = LiqAuction;
-        first_o.session        = order_session;
-        first_o.body.order_id  = result.order_id;
-        first_o.body.quantity  = result.quantity;
-        first_o.body.leaves    = result.leaves;
-        second_valid_o         = 1'b1;
-        second_o.report_type   = RptFill;
-        second_o.reason        = LiqAuction;
-        second_o.session       = contra_session;
-        second_o.body.order_id = result.contra_id;
-        second_o.body.quantity = result.quantity;
-        second_o.body.leaves   = result.contra_leaves;
-        feed_valid_o           = 1'b1;
-        feed_o.event_type      = FeedUncross;
-        feed_o.order_id        = buy_id;
-        feed_o.aux             = sell_id;
-        feed_o.quantity        = result.quantity;
-        feed_o.flags           = '0;
+        first_valid_o                 = 1'b1;
+        first_o.report_type           = RptFill;
+        first_o.reason                = LiqAuction;
+        first_o.session               = order_session;
+        first_o.body.order_id         = result.order_id;
+        first_o.body.quantity         = result.quantity;
+        first_o.body.leaves           = result.leaves;
+        feed_valid_o                  = 1'b1;
+        feed_o.event_type             = result.flags.refill ? FeedExecReplenish : FeedExecute;
+        feed_o.value                  = result.quantity;
+        feed_o.aux                    = result.display;
+        feed_o.flags[FeedFlagUncross] = 1'b1;
       end
 
       // Mass cancels raised by cancel-on-disconnect carry session_seq 0 and
@@ -231,5 +231,7 @@ module crl_report_map #(
       end
     endcase
   end
+
+  assign feed_last_beat_o = feed_last_beat(feed_o.event_type);
 
 endmodule
