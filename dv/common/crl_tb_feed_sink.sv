@@ -46,10 +46,13 @@ module crl_tb_feed_sink
     endfunction
   endclass
 
+  // A start time just below a multiple of 2^32 ns makes the feed cross a
+  // change of the upper half of the time in mid-run
   initial begin
     crl_tb_engine_rams rams;
     rams        = new;
     engine_view = rams;
+    void'($value$plusargs("time_start=%d", time_start_ns));
   end
 
   // --------------------------------------------------------------------------
@@ -58,6 +61,7 @@ module crl_tb_feed_sink
 
   logic            [255:0] event_bits;
   int                      beat;
+  int unsigned             event_length;
   logic            [  7:0] event_tdest;
   crl_axis_req_t           held_req;
   bit                      held;
@@ -73,26 +77,42 @@ module crl_tb_feed_sink
       if (cycle > 2 && feed_req_i.tvalid) tb_error("feed: tvalid during reset");
     end else begin
       if (held && (!feed_req_i.tvalid || feed_req_i.tdata != held_req.tdata ||
-                   feed_req_i.tlast != held_req.tlast || feed_req_i.tdest != held_req.tdest))
+                   feed_req_i.tlast != held_req.tlast || feed_req_i.tdest != held_req.tdest ||
+                   feed_req_i.tkeep != held_req.tkeep))
         tb_error("feed: beat changed or dropped while stalled");
       held     = feed_req_i.tvalid && !feed_rsp_o.tready;
       held_req = feed_req_i;
 
       if (feed_req_i.tvalid && feed_rsp_o.tready) begin
+        feed_beat_cycle.push_back(cycle);
+
+        // Length from the type in beat 0
         if (beat == 0) begin
-          first_cycle = (stall_start != 0) ? stall_start : cycle;
-          event_tdest = feed_req_i.tdest;
+          first_cycle  = (stall_start != 0) ? stall_start : cycle;
+          event_tdest  = feed_req_i.tdest;
+          event_bits   = '0;
+          event_length = feed_event_beats(feed_req_i.tdata[7:0]);
+          if (event_length == 0)
+            tb_error($sformatf("feed: unknown event type %0h", feed_req_i.tdata[7:0]));
         end
         if (feed_req_i.tkeep != '1) tb_error($sformatf("feed: tkeep %0h", feed_req_i.tkeep));
         if (feed_req_i.tdest != event_tdest) tb_error("feed: tdest changed inside an event");
-        if (feed_req_i.tlast != (beat == BeatsPerFrame - 1))
-          tb_error($sformatf("feed: tlast on beat %0d", beat));
-        event_bits[BeatW*beat+:BeatW] = feed_req_i.tdata;
-        if (beat == BeatsPerFrame - 1 || feed_req_i.tlast) begin
-          beat = 0;
+        if (event_length != 0 && feed_req_i.tlast != (beat == int'(event_length) - 1))
+          tb_error($sformatf(
+                   "feed: tlast %0b on beat %0d of a type %0h event, which has %0d beats",
+                   feed_req_i.tlast,
+                   beat,
+                   event_bits[7:0],
+                   event_length
+                   ));
+        if (beat < BeatsPerFrame) event_bits[BeatW*beat+:BeatW] = feed_req_i.tdata;
+
+        // An unknown type ends at tlast, a known one at its length
+        if (feed_req_i.tlast || (event_length != 0 && beat == int'(event_length) - 1)) begin
           feed_event_cycle.push_back(first_cycle);
           if (scoreboard != null)
-            scoreboard.observe_feed(crl_feed_t'(event_bits), event_tdest, first_cycle);
+            scoreboard.observe_feed(tb_feed_t'(event_bits), beat + 1, event_tdest, first_cycle);
+          beat = 0;
         end else begin
           beat++;
         end

@@ -256,9 +256,41 @@ package crl_tb_pkg;
     longint unsigned cycle;
   } tb_obs_report_t;
 
+  // Feed event as the wire carries it, up to four beats; beats past the
+  // event's length read as zero
+  typedef struct packed {
+    logic [63:0] imbalance;
+    logic [31:0] second_value;
+    logic [31:0] first_value;
+    logic [31:0] order_id;
+    logic [31:0] time_offset;
+    logic [31:0] channel_seq;
+    logic [15:0] instrument;
+    logic [7:0]  flags;
+    logic [7:0]  event_type;
+  } tb_feed_t;
+
+  // Bits of the feed flags byte
+  localparam int unsigned FeedBitSide    = 0;
+  localparam int unsigned FeedBitSold    = 1;
+  localparam int unsigned FeedBitUncross = 2;
+
+  // Beats of each event type, 0 for a type the interface does not define
+  function automatic int unsigned feed_event_beats(logic [7:0] event_type);
+    case (event_type)
+      FeedState, FeedTime:                    return 2;
+      FeedIndicative:                         return 4;
+      FeedAdd, FeedExecute, FeedExecReplenish,
+      FeedDelete, FeedReduce, FeedUncross:    return 3;
+      default:                                return 0;
+    endcase
+  endfunction
+
   typedef struct {
-    crl_feed_t       feed;
+    tb_feed_t        feed;
+    int unsigned     beats;
     int unsigned     tdest;
+    logic [63:0]     full_time;
     longint unsigned cycle;
   } tb_obs_feed_t;
 
@@ -275,12 +307,9 @@ package crl_tb_pkg;
   } tb_exp_report_t;
 
   typedef struct {
-    crl_feed_t       feed;
+    tb_feed_t        feed;
     int unsigned     tdest;
-    bit              check_price;
-    bit              check_quantity;
-    bit              check_aux;
-    bit              check_side;
+    logic [63:0]     timestamp;
     longint unsigned gseq;
     longint unsigned commit_cycle;
   } tb_exp_feed_t;
@@ -399,6 +428,7 @@ package crl_tb_pkg;
   // Feed receiver
   int unsigned feed_ready_percent = 80;
   longint unsigned feed_event_cycle[$];
+  longint unsigned feed_beat_cycle[$];
 
   // Host memory
   int unsigned mem_aw_ready_percent = 70;

@@ -190,6 +190,7 @@ class crl_tb_scoreboard;
   tb_exp_feed_t            expected_feed                   [ $];
   tb_obs_feed_t            observed_feed                   [ $];
   int unsigned             feed_channel_seq[int];
+  logic            [ 31:0] feed_channel_upper[int];
 
   // Run state
   bit                      port_failed                     [];
@@ -209,6 +210,7 @@ class crl_tb_scoreboard;
   // Logs for the determinism comparison
   bit              [263:0] report_log                      [ $];
   bit              [263:0] feed_log                        [ $];
+  logic            [ 63:0] feed_time_log                   [ $];
 
   // Hook for tests that watch the sequenced stream
   tb_jrn_msg_t             journal_log                     [ $];
@@ -265,6 +267,7 @@ class crl_tb_scoreboard;
     expected_feed.delete();
     observed_feed.delete();
     feed_channel_seq.delete();
+    feed_channel_upper.delete();
     foreach (port_failed[i]) port_failed[i] = 1'b0;
     foreach (disconnect_expected[i]) disconnect_expected[i] = 1'b0;
     have_last       = 1'b0;
@@ -275,6 +278,7 @@ class crl_tb_scoreboard;
     dropped_reports = 0;
     report_log.delete();
     feed_log.delete();
+    feed_time_log.delete();
     journal_log.delete();
     requests.delete();
     sent_reports.delete();
@@ -496,24 +500,26 @@ class crl_tb_scoreboard;
     if (seen.tag[7:4] != 4'h8 || !same_kind(expected.kind, kind)) return "kind";
     if (flags.last != expected.flags.last) return "last flag";
     if (expected.kind != ResMassDone && expected.reason != seen.reason) return "reason";
-    if (expected.kind inside {ResPlace, ResFill, ResCancel, ResReduce, ResUnlink, ResAuctionFill} &&
-        expected.order_id != seen.order_id)
+    if (expected.kind inside {ResPlace, ResFill, ResCancel, ResReduce, ResUnlink, ResAuctionFill,
+                              ResUncross} && expected.order_id != seen.order_id)
       return "order_id";
     if (expected.kind == ResReject && expected.pool_op != PoolFree &&
         expected.order_id != seen.order_id)
       return "order_id";
-    if (expected.kind inside {ResPlace, ResFill, ResReduce, ResAuctionFill} &&
+    if (expected.kind inside {ResPlace, ResFill, ResReduce, ResAuctionFill, ResUncross} &&
         expected.price != seen.price)
       return "price";
-    if (expected.kind inside {ResFill, ResCancel, ResReduce, ResMassDone, ResAuctionFill} &&
-        expected.quantity != seen.quantity)
+    if (expected.kind inside {ResFill, ResCancel, ResReduce, ResMassDone, ResAuctionFill,
+                              ResUncross} && expected.quantity != seen.quantity)
       return "quantity";
     if (expected.kind == ResCancel && flags.was_resting != expected.flags.was_resting)
       return "was_resting flag";
     if (expected.kind == ResFill && (flags.refill != expected.flags.refill ||
                                      flags.aggressor_done != expected.flags.aggressor_done))
       return "fill flags";
-    if (expected.kind inside {ResPlace, ResFill, ResCancel, ResReduce, ResUnlink} &&
+    if (expected.kind == ResAuctionFill && flags.refill != expected.flags.refill)
+      return "refill flag";
+    if (expected.kind inside {ResPlace, ResFill, ResCancel, ResReduce, ResUnlink, ResAuctionFill} &&
         flags.side != expected.flags.side)
       return "side flag";
     if (expected.kind inside {ResFill, ResCancel, ResReduce} &&
@@ -695,34 +701,61 @@ class crl_tb_scoreboard;
     expected_port.push_back(model.session_def[session].port);
   endfunction
 
-  function void add_feed(crl_feed_type_e event_type, tb_jrn_msg_t message, crl_result_t result,
-                         logic [31:0] order_id, logic [31:0] price, logic [31:0] quantity,
-                         logic [31:0] aux, bit check_price, bit check_quantity, bit check_aux,
-                         bit check_side, longint unsigned commit);
+  function void push_feed(tb_feed_t feed, int channel, tb_jrn_msg_t message,
+                         longint unsigned commit);
     tb_exp_feed_t item;
-    int           channel;
-    channel = int'(model.inst_def[result.instrument].channel);
     if (!feed_channel_seq.exists(channel)) feed_channel_seq[channel] = 0;
     feed_channel_seq[channel]++;
-    item                          = '{default: 0};
-    item.feed.event_type          = event_type;
-    item.feed.flags[FeedFlagSide] = result.flags.side;
-    item.feed.instrument          = 16'(result.instrument);
-    item.feed.channel_seq         = feed_channel_seq[channel];
-    item.feed.timestamp           = message.frame.timestamp;
-    item.feed.order_id            = order_id;
-    item.feed.price               = price;
-    item.feed.quantity            = quantity;
-    item.feed.aux                 = aux;
-    item.tdest                    = channel;
-    count_feed++;
-    item.check_price    = check_price;
-    item.check_quantity = check_quantity;
-    item.check_aux      = check_aux;
-    item.check_side     = check_side;
-    item.gseq           = message.gseq;
-    item.commit_cycle   = commit;
+    feed.channel_seq  = feed_channel_seq[channel];
+    item              = '{default: 0};
+    item.feed         = feed;
+    item.tdest        = channel;
+    item.timestamp    = message.frame.timestamp;
+    item.gseq         = message.gseq;
+    item.commit_cycle = commit;
     expected_feed.push_back(item);
+    count_feed++;
+  endfunction
+
+  // One event, behind a FeedTime when its channel has no upper half yet or
+  // another one
+  function void add_feed(crl_feed_type_e event_type, tb_jrn_msg_t message, crl_result_t result,
+                         logic [7:0] flags, logic [31:0] order_field, logic [31:0] first_value,
+                         logic [31:0] second_value, logic [63:0] imbalance,
+                         longint unsigned commit);
+    tb_feed_t    feed;
+    int          channel;
+    logic [31:0] upper;
+    channel = int'(model.inst_def[result.instrument].channel);
+    upper   = message.frame.timestamp[63:32];
+
+    if (!feed_channel_upper.exists(channel) || feed_channel_upper[channel] != upper) begin
+      feed                       = '0;
+      feed.event_type            = FeedTime;
+      feed.instrument            = 16'(result.instrument);
+      feed.time_offset           = upper;
+      feed_channel_upper[channel] = upper;
+      push_feed(feed, channel, message, commit);
+    end
+
+    feed              = '0;
+    feed.event_type   = event_type;
+    feed.flags        = flags;
+    feed.instrument   = 16'(result.instrument);
+    feed.time_offset  = message.frame.timestamp[31:0];
+    feed.order_id     = order_field;
+    feed.first_value  = first_value;
+    feed.second_value = second_value;
+    feed.imbalance    = imbalance;
+    push_feed(feed, channel, message, commit);
+  endfunction
+
+  // Flags of an event that names a resting order
+  function logic [7:0] order_flags(crl_result_t result);
+    logic [7:0] flags;
+    flags               = '0;
+    flags[FeedBitSide]  = result.flags.side;
+    return flags;
   endfunction
 
   // Decrement reduction as the aggressor sees it
@@ -751,26 +784,28 @@ class crl_tb_scoreboard;
         add_report(is_modify ? RptModified : RptAccepted, 8'h00, result.order_session, request_seq,
                    message, result, result.order_id, result.price, 0, result.leaves, 1, 1, 1, 1,
                    index, commit);
-        add_feed(FeedAdd, message, result, result.order_id, result.price, result.display, 0, 1, 1,
-                 0, 1, commit);
+        add_feed(FeedAdd, message, result, order_flags(result), result.order_id, result.price,
+                 result.display, '0, commit);
       end
       ResFill: begin
+        logic [7:0] flags;
         add_report(RptFill, LiqAggressor, result.contra_session, request_seq, message, result,
                    result.contra_id, result.price, result.quantity, result.contra_leaves, 1, 1, 1,
                    1, index, commit);
         add_report(RptFill, LiqPassive, result.order_session, 0, message, result, result.order_id,
                    result.price, result.quantity, result.leaves, 1, 1, 1, 1, index, commit);
-        add_feed(result.flags.refill ? FeedExecReplenish : FeedExecute, message, result,
-                 result.order_id, result.price, result.quantity, result.display, 1, 1, 1, 1,
-                 commit);
+        flags              = order_flags(result);
+        flags[FeedBitSold] = (result.flags.side == SideBuy);
+        add_feed(result.flags.refill ? FeedExecReplenish : FeedExecute, message, result, flags,
+                 result.order_id, result.quantity, result.display, '0, commit);
       end
       ResCancel: begin
         add_report(RptCancelled, result.reason, result.order_session, owner_seq, message, result,
                    result.order_id, result.price, result.quantity, 0, 0, 1, 1, 1, index, commit);
         if (result.flags.stp_contra) contra_report(message, result, index, commit);
         if (result.flags.was_resting)
-          add_feed(FeedDelete, message, result, result.order_id, result.price, result.display, 0, 1,
-                   1, 0, 1, commit);
+          add_feed(FeedDelete, message, result, order_flags(result), result.order_id,
+                   result.display, 0, '0, commit);
       end
       ResReduce: begin
         add_report(RptModified, result.reason, result.order_session, owner_seq, message, result,
@@ -778,31 +813,40 @@ class crl_tb_scoreboard;
                    commit);
         if (result.flags.stp_contra) contra_report(message, result, index, commit);
         if (result.quantity != 0)
-          add_feed(FeedReduce, message, result, result.order_id, result.price, result.quantity,
-                   result.display, 1, 1, 1, 0, commit);
+          add_feed(FeedReduce, message, result, order_flags(result), result.order_id,
+                   result.quantity, result.display, '0, commit);
       end
       ResUnlink: begin
-        add_feed(FeedDelete, message, result, result.order_id, result.price, result.display, 0, 1,
-                 1, 0, 1, commit);
+        add_feed(FeedDelete, message, result, order_flags(result), result.order_id, result.display,
+                 0, '0, commit);
       end
       ResReject: begin
         add_report(RptRejected, result.reason, requester, request_seq, message, result,
                    result.order_id, 0, 0, 0, 1, 1, 1, result.pool_op != PoolFree, index, commit);
       end
       ResState: begin
-        add_feed(FeedState, message, result, 0, 0, 0, 32'(result.state), 0, 0, 1, 0, commit);
+        add_feed(FeedState, message, result, '0, 32'(result.state), 0, 0, '0, commit);
       end
+
+      // Volumes are 64 bits, with the upper half in order_id
       ResIndicative: begin
-        add_feed(FeedIndicative, message, result, 0, result.price, result.quantity, result.display,
-                 1, 1, 0, 0, commit);
+        add_feed(FeedIndicative, message, result, '0, result.price, result.quantity,
+                 result.order_id, {result.contra_leaves, result.leaves}, commit);
       end
+      ResUncross: begin
+        add_feed(FeedUncross, message, result, '0, result.price, result.quantity, result.order_id,
+                 '0, commit);
+      end
+
+      // One resting order at the uncross price
       ResAuctionFill: begin
+        logic [7:0] flags;
         add_report(RptFill, LiqAuction, result.order_session, 0, message, result, result.order_id,
                    result.price, result.quantity, result.leaves, 1, 1, 1, 1, index, commit);
-        add_report(RptFill, LiqAuction, result.contra_session, 0, message, result, result.contra_id,
-                   result.price, result.quantity, result.contra_leaves, 1, 1, 1, 1, index, commit);
-        add_feed(FeedUncross, message, result, result.order_id, result.price, result.quantity,
-                 result.contra_id, 1, 1, 1, 0, commit);
+        flags                 = order_flags(result);
+        flags[FeedBitUncross] = 1'b1;
+        add_feed(result.flags.refill ? FeedExecReplenish : FeedExecute, message, result, flags,
+                 result.order_id, result.quantity, result.display, '0, commit);
       end
       ResMassDone: begin
         if (!(message.frame.header.msg_type == MsgMassCancel &&
@@ -832,14 +876,17 @@ class crl_tb_scoreboard;
     match_outputs();
   endfunction
 
-  function void observe_feed(crl_feed_t feed, int unsigned tdest, longint unsigned when);
+  function void observe_feed(tb_feed_t feed, int unsigned beats, int unsigned tdest,
+                            longint unsigned when);
     tb_obs_feed_t item;
-    book.consume(feed, tdest);
-    item.feed  = feed;
-    item.tdest = tdest;
-    item.cycle = when;
+    item.feed      = feed;
+    item.beats     = beats;
+    item.tdest     = tdest;
+    item.cycle     = when;
+    item.full_time = book.consume(feed, tdest);
     observed_feed.push_back(item);
     feed_log.push_back({8'(tdest), feed});
+    feed_time_log.push_back(item.full_time);
     match_outputs();
   endfunction
 
@@ -888,22 +935,32 @@ class crl_tb_scoreboard;
     return "";
   endfunction
 
+  // Beats past the event's length are not compared. The instrument field of
+  // a FeedTime is left open by the interface.
   function string feed_difference(tb_exp_feed_t expected, tb_obs_feed_t seen);
-    crl_feed_t want;
-    want = expected.feed;
+    tb_feed_t    want;
+    logic [255:0] mask;
+    int unsigned beats;
+    want  = expected.feed;
+    beats = feed_event_beats(want.event_type);
+    mask  = '0;
+    for (int beat = 0; beat < int'(beats); beat++) mask[BeatW*beat+:BeatW] = '1;
+    if (want.event_type == FeedTime) begin
+      want.instrument = seen.feed.instrument;
+    end
     if (seen.feed.event_type != want.event_type) return "type";
+    if (seen.beats != beats) return "length";
     if (seen.tdest != expected.tdest) return "tdest";
     if (seen.feed.instrument != want.instrument) return "instrument";
+    if (seen.feed.flags != want.flags) return "flags";
     if (seen.feed.channel_seq != want.channel_seq) return "channel_seq";
-    if (seen.feed.timestamp != want.timestamp) return "timestamp";
-    if (want.event_type != FeedState && want.event_type != FeedIndicative &&
-        seen.feed.order_id != want.order_id)
-      return "order_id";
-    if (expected.check_price && seen.feed.price != want.price) return "price";
-    if (expected.check_quantity && seen.feed.quantity != want.quantity) return "quantity";
-    if (expected.check_aux && seen.feed.aux != want.aux) return "aux";
-    if (expected.check_side && seen.feed.flags[FeedFlagSide] != want.flags[FeedFlagSide])
-      return "side";
+    if (seen.feed.time_offset != want.time_offset) return "time_offset";
+    if (want.event_type != FeedTime && seen.full_time != expected.timestamp) return "full time";
+    if (seen.feed.order_id != want.order_id) return "bits 127:96";
+    if (beats > 2 && seen.feed.first_value != want.first_value) return "bits 159:128";
+    if (beats > 2 && seen.feed.second_value != want.second_value) return "bits 191:160";
+    if (beats > 3 && seen.feed.imbalance != want.imbalance) return "imbalance";
+    if ((256'(seen.feed) & ~mask) != '0) return "bits past the event's length";
     return "";
   endfunction
 
@@ -995,26 +1052,14 @@ class crl_tb_scoreboard;
       difference = feed_difference(expected_feed[0], observed_feed[0]);
       if (difference != "")
         tb_error($sformatf(
-                 "feed event %s differs: seen type %0h inst %0d seq %0d order %0h price %0d qty %0d aux %0d, expected type %0h inst %0d seq %0d order %0h price %0d qty %0d aux %0d (gseq %0d)",
+                 "feed event %s differs: seen %0d beats %h on channel %0d, expected %h on channel %0d at time %0d (gseq %0d)",
                  difference,
-                 observed_feed[0].feed.event_type,
-                 observed_feed[0].feed.instrument,
-                 observed_feed[0].feed.channel_seq,
-                 observed_feed[0].feed.order_id,
-                 $signed(
-                     observed_feed[0].feed.price
-                 ),
-                 observed_feed[0].feed.quantity,
-                 observed_feed[0].feed.aux,
-                 expected_feed[0].feed.event_type,
-                 expected_feed[0].feed.instrument,
-                 expected_feed[0].feed.channel_seq,
-                 expected_feed[0].feed.order_id,
-                 $signed(
-                     expected_feed[0].feed.price
-                 ),
-                 expected_feed[0].feed.quantity,
-                 expected_feed[0].feed.aux,
+                 observed_feed[0].beats,
+                 observed_feed[0].feed,
+                 observed_feed[0].tdest,
+                 expected_feed[0].feed,
+                 expected_feed[0].tdest,
+                 expected_feed[0].timestamp,
                  expected_feed[0].gseq
                  ));
       else if (durable && observed_feed[0].cycle <= expected_feed[0].commit_cycle)
