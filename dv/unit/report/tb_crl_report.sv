@@ -107,16 +107,44 @@ module tb_crl_report;
     int unsigned record_units;
   } port_expect_t;
 
+  // Feed event as the interface lays it out, up to four beats
+  typedef struct packed {
+    logic [63:0] imbalance;
+    logic [31:0] second_value;
+    logic [31:0] first_value;
+    logic [31:0] order_id;
+    logic [31:0] time_offset;
+    logic [31:0] channel_seq;
+    logic [15:0] instrument;
+    logic [7:0]  flags;
+    logic [7:0]  event_type;
+  } feed_event_t;
+
+  localparam int unsigned FlagSide    = 0;
+  localparam int unsigned FlagSold    = 1;
+  localparam int unsigned FlagUncross = 2;
+
   typedef struct {
-    crl_feed_t   event_data;
+    feed_event_t event_data;
+    int unsigned beats;
     logic [7:0]  channel;
     int unsigned record_units;
   } feed_expect_t;
+
+  function automatic int unsigned event_beats(logic [7:0] event_type);
+    case (event_type)
+      FeedState, FeedTime: return 2;
+      FeedIndicative:      return 4;
+      default:             return 3;
+    endcase
+  endfunction
 
   logic               model_bound           [   NumSessions];
   int unsigned        model_port            [   NumSessions];
   logic         [7:0] model_channel         [NumInstruments];
   int unsigned        model_sequence        [   NumChannels];
+  logic               model_time_valid      [   NumChannels];
+  logic        [31:0] model_time_upper      [   NumChannels];
   port_expect_t       expect_retire         [      NumPorts] [$];
   crl_report_t        expect_reject         [      NumPorts] [$];
   feed_expect_t       expect_feed           [             $];
@@ -134,7 +162,9 @@ module tb_crl_report;
       model_channel[instrument] = '0;
     end
     for (int channel = 0; channel < NumChannels; channel++) begin
-      model_sequence[channel] = 0;
+      model_sequence[channel]   = 0;
+      model_time_valid[channel] = 1'b0;
+      model_time_upper[channel] = '0;
     end
   endfunction
 
@@ -144,6 +174,19 @@ module tb_crl_report;
     if (beat_suppress || session >= NumSessions || !model_bound[session]) return;
     expect_retire[model_port[session]].push_back('{report: report, record_units: record_units});
     expected_reports[model_port[session]]++;
+  endfunction
+
+  // Suppressed events still take their sequence numbers and move the
+  // channel's time
+  function automatic void expect_event(feed_event_t feed, logic [7:0] channel,
+                                       int unsigned record_units);
+    model_sequence[channel]++;
+    feed.channel_seq = model_sequence[channel];
+    if (!beat_suppress) begin
+      expect_feed.push_back('{event_data: feed, beats: event_beats(feed.event_type),
+                            channel: channel, record_units: record_units});
+      expected_feed++;
+    end
   endfunction
 
   function automatic crl_report_t new_report(crl_retire_t beat, logic [7:0] kind,
@@ -180,7 +223,7 @@ module tb_crl_report;
     logic              [31:0] owner_seq;
     crl_report_t              report;
     crl_report_t              other;
-    crl_feed_t                feed;
+    feed_event_t              feed;
     logic                     has_feed;
     crl_body_session_t        session_body;
     crl_body_inst_t           inst_body;
@@ -210,13 +253,12 @@ module tb_crl_report;
       end
     end
 
-    has_feed                 = 1'b0;
-    feed                     = '0;
-    feed.instrument          = 16'(result.instrument);
-    feed.timestamp           = beat.frame.timestamp;
-    feed.order_id            = result.order_id;
-    feed.price               = result.price;
-    feed.flags[FeedFlagSide] = result.flags.side;
+    has_feed             = 1'b0;
+    feed                 = '0;
+    feed.instrument      = 16'(result.instrument);
+    feed.time_offset     = beat.frame.timestamp[31:0];
+    feed.order_id        = result.order_id;
+    feed.flags[FlagSide] = result.flags.side;
 
     case (result.kind)
       ResPlace: begin
@@ -229,9 +271,10 @@ module tb_crl_report;
         report.body.order_id = result.order_id;
         report.body.leaves = result.leaves;
         expect_report(report, beat.journal_units);
-        has_feed        = 1'b1;
-        feed.event_type = FeedAdd;
-        feed.quantity   = result.display;
+        has_feed          = 1'b1;
+        feed.event_type   = FeedAdd;
+        feed.first_value  = result.price;
+        feed.second_value = result.display;
       end
       ResFill: begin
         report               = new_report(beat, RptFill, 16'(result.contra_session), request_seq);
@@ -246,11 +289,11 @@ module tb_crl_report;
         other.body.quantity = result.quantity;
         other.body.leaves   = result.leaves;
         expect_report(other, beat.journal_units);
-        has_feed                      = 1'b1;
-        feed.event_type               = result.flags.refill ? FeedExecReplenish : FeedExecute;
-        feed.quantity                 = result.quantity;
-        feed.aux                      = result.display;
-        feed.flags[FeedFlagAggressor] = !result.flags.side;
+        has_feed             = 1'b1;
+        feed.event_type      = result.flags.refill ? FeedExecReplenish : FeedExecute;
+        feed.first_value     = result.quantity;
+        feed.second_value    = result.display;
+        feed.flags[FlagSold] = !result.flags.side;
       end
       ResCancel: begin
         report = new_report(beat, RptCancelled, 16'(result.order_session), owner_seq);
@@ -260,9 +303,9 @@ module tb_crl_report;
         if (result.flags.stp_contra) begin
           expect_report(decrement_report(beat, request_seq), beat.journal_units);
         end
-        has_feed        = result.flags.was_resting;
-        feed.event_type = FeedDelete;
-        feed.quantity   = result.display;
+        has_feed         = result.flags.was_resting;
+        feed.event_type  = FeedDelete;
+        feed.first_value = result.display;
       end
       ResReduce: begin
         report = new_report(beat, RptModified, 16'(result.order_session), owner_seq);
@@ -273,15 +316,15 @@ module tb_crl_report;
         if (result.flags.stp_contra) begin
           expect_report(decrement_report(beat, request_seq), beat.journal_units);
         end
-        has_feed        = (result.quantity != 0);
-        feed.event_type = FeedReduce;
-        feed.quantity   = result.quantity;
-        feed.aux        = result.display;
+        has_feed          = (result.quantity != 0);
+        feed.event_type   = FeedReduce;
+        feed.first_value  = result.quantity;
+        feed.second_value = result.display;
       end
       ResUnlink: begin
-        has_feed        = 1'b1;
-        feed.event_type = FeedDelete;
-        feed.quantity   = result.display;
+        has_feed         = 1'b1;
+        feed.event_type  = FeedDelete;
+        feed.first_value = result.display;
       end
       ResReject: begin
         if (!from_control) begin
@@ -294,18 +337,27 @@ module tb_crl_report;
       ResState: begin
         has_feed        = 1'b1;
         feed.event_type = FeedState;
-        feed.order_id   = '0;
-        feed.price      = '0;
+        feed.order_id   = 32'(result.state);
         feed.flags      = '0;
-        feed.aux        = 32'(result.state);
       end
+
+      // Volumes are 64 bits, with the upper half in order_id
       ResIndicative: begin
-        has_feed        = 1'b1;
-        feed.event_type = FeedIndicative;
-        feed.order_id   = '0;
-        feed.flags      = '0;
-        feed.quantity   = result.quantity;
-        feed.aux        = result.leaves;
+        has_feed          = 1'b1;
+        feed.event_type   = FeedIndicative;
+        feed.flags        = '0;
+        feed.order_id     = result.price;
+        feed.first_value  = result.quantity;
+        feed.second_value = result.order_id;
+        feed.imbalance    = {result.contra_leaves, result.leaves};
+      end
+      ResUncross: begin
+        has_feed          = 1'b1;
+        feed.event_type   = FeedUncross;
+        feed.flags        = '0;
+        feed.order_id     = result.price;
+        feed.first_value  = result.quantity;
+        feed.second_value = result.order_id;
       end
       ResAuctionFill: begin
         report               = new_report(beat, RptFill, 16'(result.order_session), 32'd0);
@@ -314,18 +366,11 @@ module tb_crl_report;
         report.body.quantity = result.quantity;
         report.body.leaves   = result.leaves;
         expect_report(report, beat.journal_units);
-        other               = new_report(beat, RptFill, 16'(result.contra_session), 32'd0);
-        other.reason        = LiqAuction;
-        other.body.order_id = result.contra_id;
-        other.body.quantity = result.quantity;
-        other.body.leaves   = result.contra_leaves;
-        expect_report(other, beat.journal_units);
-        has_feed        = 1'b1;
-        feed.event_type = FeedUncross;
-        feed.flags      = '0;
-        feed.order_id   = (result.flags.side == SideBuy) ? result.order_id : result.contra_id;
-        feed.aux        = (result.flags.side == SideBuy) ? result.contra_id : result.order_id;
-        feed.quantity   = result.quantity;
+        has_feed                = 1'b1;
+        feed.event_type         = result.flags.refill ? FeedExecReplenish : FeedExecute;
+        feed.first_value        = result.quantity;
+        feed.second_value       = result.display;
+        feed.flags[FlagUncross] = 1'b1;
       end
       ResMassDone: begin
         if (!from_control && beat.frame.header.session_seq != 0) begin
@@ -339,16 +384,22 @@ module tb_crl_report;
       end
     endcase
 
+    // A FeedTime goes first when the channel's upper half is new
     if (has_feed) begin
-      logic [7:0] channel;
+      logic        [7:0] channel;
+      feed_event_t       time_event;
       channel = model_channel[result.instrument];
-      model_sequence[channel]++;
-      feed.channel_seq = model_sequence[channel];
-      if (!beat_suppress) begin
-        expect_feed.push_back('{event_data: feed, channel: channel,
-                              record_units: beat.journal_units});
-        expected_feed++;
+      if (!model_time_valid[channel] ||
+          model_time_upper[channel] != beat.frame.timestamp[63:32]) begin
+        time_event                = '0;
+        time_event.event_type     = FeedTime;
+        time_event.instrument     = 16'(result.instrument);
+        time_event.time_offset    = beat.frame.timestamp[63:32];
+        model_time_valid[channel] = 1'b1;
+        model_time_upper[channel] = beat.frame.timestamp[63:32];
+        expect_event(time_event, channel, beat.journal_units);
       end
+      expect_event(feed, channel, beat.journal_units);
     end
   endfunction
 
@@ -410,7 +461,7 @@ module tb_crl_report;
 
   function automatic crl_retire_t random_beat();
     crl_retire_t beat;
-    crl_res_kind_e kinds[11] = '{
+    crl_res_kind_e kinds[12] = '{
         ResPlace,
         ResFill,
         ResCancel,
@@ -421,7 +472,8 @@ module tb_crl_report;
         ResIndicative,
         ResAuctionFill,
         ResMassDone,
-        ResStep
+        ResStep,
+        ResUncross
     };
     crl_msg_type_e types[5] = '{MsgNewOrder, MsgCancel, MsgModify, MsgMassCancel, MsgTradingState};
     crl_seq_flags_t flags;
@@ -434,9 +486,9 @@ module tb_crl_report;
     beat.frame.header.flags = flags;
     beat.frame.header.session = 16'(random_session());
     beat.frame.header.session_seq = ($urandom_range(0, 7) == 0) ? 32'd0 : $urandom;
-    beat.frame.timestamp = {$urandom, $urandom};
+    beat.frame.timestamp = {32'h0000_00E8 + 32'($urandom_range(0, 3) == 0), $urandom};
     beat.frame.body = {$urandom, $urandom, $urandom, $urandom};
-    beat.result.kind = kinds[$urandom_range(0, 10)];
+    beat.result.kind = kinds[$urandom_range(0, 11)];
     beat.result.reason = 8'($urandom);
     beat.result.flags = 8'($urandom);
     beat.result.instrument = 10'($urandom_range(0, NumInstruments - 1));
@@ -469,6 +521,7 @@ module tb_crl_report;
     beat.result.contra_session = 12'(aggressor);
     beat.result.order_session  = 12'(resting);
     beat.result.instrument     = 10'(instrument);
+    beat.frame.timestamp[63:32] = 32'h0000_00E8;
     return beat;
   endfunction
 
@@ -632,26 +685,34 @@ module tb_crl_report;
     end
   end
 
-  logic [63:0] feed_beats[4];
-  int unsigned feed_beat_index = 0;
-  int unsigned feed_commit_at_first = 0;
+  logic        [ 63:0] feed_beats     [4];
+  int unsigned         feed_beat_index = 0;
+  int unsigned         feed_length = 0;
+  int unsigned         feed_commit_at_first = 0;
+  int unsigned         feed_beat_count = 0;
 
+  // The instrument field of a FeedTime is left open by the interface, so it
+  // is not compared
   always @(negedge clk) begin
     #2;
     if (!rst_n) feed_beat_index = 0;
     if (rst_n && feed_req.tvalid && feed_rsp.tready) begin
+      feed_beat_count++;
       if (feed_beat_index == 0) begin
         feed_commit_at_first = commit_units;
+        feed_length          = event_beats(feed_req.tdata[7:0]);
+        feed_beats           = '{default: '0};
         if (received_feed == 0) feed_first_cycle = cycle;
       end
-      if (feed_req.tkeep != 8'hFF || feed_req.tlast != (feed_beat_index == 3)) begin
-        $error("feed: tkeep %h tlast %0d on beat %0d", feed_req.tkeep, feed_req.tlast,
-               feed_beat_index);
+      if (feed_req.tkeep != 8'hFF || feed_req.tlast != (feed_beat_index == feed_length - 1)) begin
+        $error("feed: tkeep %h tlast %0d on beat %0d of %0d", feed_req.tkeep, feed_req.tlast,
+               feed_beat_index, feed_length);
         errors++;
       end
       feed_beats[feed_beat_index] = feed_req.tdata;
-      if (feed_beat_index == 3) begin
-        crl_feed_t seen;
+      if (feed_beat_index == feed_length - 1) begin
+        feed_event_t seen;
+        feed_event_t want;
         seen = {feed_beats[3], feed_beats[2], feed_beats[1], feed_beats[0]};
         received_feed++;
         feed_last_cycle = cycle;
@@ -659,9 +720,11 @@ module tb_crl_report;
           $error("feed: unexpected event %h", seen);
           errors++;
         end else begin
-          if (expect_feed[0].event_data != seen || expect_feed[0].channel != feed_req.tdest) begin
+          want = expect_feed[0].event_data;
+          if (want.event_type == FeedTime) want.instrument = seen.instrument;
+          if (want != seen || expect_feed[0].channel != feed_req.tdest) begin
             $error("feed: event %h on channel %0d, expected %h on channel %0d", seen,
-                   feed_req.tdest, expect_feed[0].event_data, expect_feed[0].channel);
+                   feed_req.tdest, want, expect_feed[0].channel);
             errors++;
           end
           if (settings.durable && feed_commit_at_first < expect_feed[0].record_units) begin
@@ -773,16 +836,19 @@ module tb_crl_report;
     end
     wait_idle();
 
-    // Back-to-back fills on two ports: the feed must run without a bubble
+    // Back-to-back fills with their reports spread over four ports: the
+    // feed must carry every beat without a bubble
     received_feed = 0;
+    feed_beat_count = 0;
     for (int index = 0; index < Fills; index++) begin
-      send_beat(fill_beat(1 + 4 * (index % 2), 2 + 4 * (index % 3), index % NumInstruments));
+      send_beat(fill_beat(index % 2, 2 + index % 2, index % NumInstruments));
     end
     wait_idle();
     $display("MEASURED report_fill_cycles %0.2f",
              real'(feed_last_cycle - feed_first_cycle + 1) / Fills);
-    if (feed_last_cycle - feed_first_cycle + 1 != 4 * Fills) begin
-      $error("feed took %0d cycles for %0d fills", feed_last_cycle - feed_first_cycle + 1, Fills);
+    if (feed_last_cycle - feed_first_cycle + 1 != feed_beat_count) begin
+      $error("feed took %0d cycles for %0d beats of %0d fills",
+             feed_last_cycle - feed_first_cycle + 1, feed_beat_count, Fills);
       errors++;
     end
   endtask
