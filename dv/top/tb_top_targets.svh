@@ -20,6 +20,28 @@ function int feed_type_at(int index);
   return int'(scoreboard.feed_log[index-offset][7:0]);
 endfunction
 
+// Fraction of the cycles from first to last in which the feed moved a beat
+function real feed_busy(longint unsigned first, longint unsigned last);
+  int beats;
+  beats = 0;
+  if (last <= first) return 0.0;
+  foreach (feed_beat_cycle[i]) if (feed_beat_cycle[i] >= first && feed_beat_cycle[i] < last) beats++;
+  return real'(beats) / real'(last - first);
+endfunction
+
+function void print_feed_busy(string label, longint unsigned first, longint unsigned last);
+  $display("MEASURED %s_feed_busy %0.3f", label, feed_busy(first, last));
+endfunction
+
+// An execute in an uncross, entry i of feed_event_cycle
+function bit uncross_execute_at(int index);
+  int offset;
+  offset = feed_event_cycle.size() - scoreboard.feed_log.size();
+  if (index < offset) return 1'b0;
+  return feed_type_at(index) inside {FeedExecute, FeedExecReplenish} &&
+         scoreboard.feed_log[index-offset][8+FeedBitUncross];
+endfunction
+
 function int count_feed(int first, crl_feed_type_e event_type);
   int found;
   found = 0;
@@ -180,6 +202,7 @@ task test_auction_rate();
   int              steps;
   int              fills;
   int              trades        [$];
+  int              summary;
   longint unsigned earlier;
   longint unsigned released;
   int              waited;
@@ -218,17 +241,24 @@ task test_auction_rate();
       if (last.results[i].tag == (JrnResultTag | 8'(ResAuctionFill))) fills++;
     end
   end
-  for (int i = events_before; i < feed_event_cycle.size(); i++)
-    if (feed_type_at(i) == FeedUncross) trades.push_back(i);
-  if (steps == 0 || trades.size() < 2) begin
-    tb_error($sformatf("auction rate: %0d scan steps and %0d auction trades", steps, trades.size()
+  summary = -1;
+  for (int i = events_before; i < feed_event_cycle.size(); i++) begin
+    if (feed_type_at(i) == FeedUncross && summary < 0) summary = i;
+    if (uncross_execute_at(i)) trades.push_back(i);
+  end
+  if (steps == 0 || summary < 0 || trades.size() < 2) begin
+    tb_error($sformatf(
+             "auction rate: %0d scan steps, %0s uncross summary and %0d uncross executes",
+             steps,
+             (summary < 0) ? "no" : "an",
+             trades.size()
              ));
     return;
   end
   $display("MEASURED auction_scan_steps %0d", steps);
-  $display("MEASURED auction_release_to_first_trade %0d", feed_event_cycle[trades[0]] - released);
+  $display("MEASURED auction_release_to_uncross %0d", feed_event_cycle[summary] - released);
   $display("MEASURED auction_cycles_per_scan_step %0.2f",
-           real'(feed_event_cycle[trades[0]] - released) / real'(steps));
+           real'(feed_event_cycle[summary] - released) / real'(steps));
   $display("MEASURED auction_uncross_fills %0d", fills);
   $display(
       "MEASURED auction_uncross_cycles_per_fill %0.2f",
