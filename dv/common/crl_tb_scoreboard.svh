@@ -204,6 +204,7 @@ class crl_tb_scoreboard;
   int unsigned             messages;
   int unsigned             matched_reports;
   int unsigned             matched_feed;
+  int unsigned             matched_time;
   int unsigned             dropped_reports;
   int unsigned             journal_results                 [ $];
 
@@ -275,6 +276,7 @@ class crl_tb_scoreboard;
     messages        = 0;
     matched_reports = 0;
     matched_feed    = 0;
+    matched_time    = 0;
     dropped_reports = 0;
     report_log.delete();
     feed_log.delete();
@@ -1070,6 +1072,7 @@ class crl_tb_scoreboard;
                  expected_feed[0].commit_cycle
                  ));
       matched_feed++;
+      if (expected_feed[0].feed.event_type == FeedTime) matched_time++;
       void'(expected_feed.pop_front());
       void'(observed_feed.pop_front());
     end
@@ -1492,8 +1495,8 @@ class crl_tb_scoreboard;
                  ));
     end
     $display(
-        "scoreboard: %0d messages, %0d reports, %0d feed events matched, %0d reports dropped on failed ports",
-        messages, matched_reports, matched_feed, dropped_reports);
+        "scoreboard: %0d messages, %0d reports, %0d feed events matched (%0d FeedTime), %0d reports dropped on failed ports",
+        messages, matched_reports, matched_feed, matched_time, dropped_reports);
     $display(
         "scoreboard: %0d resting orders compared in the engine, %0d orders checked for conservation",
         engine_orders, ledger_orders);
