@@ -504,9 +504,17 @@ fixed latency of one cycle.
 The formatter turns each result into execution reports for the sessions
 involved, each sent on the session's bound port, and into at most one feed
 event, which carries its instrument's channel and that channel's sequence
-number. A refilling iceberg fill is one execute-and-replenish event. A mass
-cancel reports once to the requester with the count of cancelled orders, and
-the book changes appear on the feed. Feed backpressure stalls retire.
+number. Events of orders, fills, cancels and mass cancels take three beats,
+so the feed is busy at most three cycles in four at the book's single-op
+rate. A channel's events carry only the low half of the timestamp. When an
+event has another upper half than the channel's last event, or is the
+channel's first since reset, a two-beat time event goes ahead of it in the
+same queue entry and takes the sequence number before it. The sequence
+number and the upper half of every channel are kept in one 256-row RAM and
+advance for events that replay suppresses as well. A refilling iceberg fill
+is one execute-and-replenish event. A mass cancel reports once to the
+requester with the count of cancelled orders, and the book changes appear on
+the feed. Feed backpressure stalls retire.
 
 The formatter adds up the cycles it has waited on each port since that
 port's queue last drained below half. When the sum passes the port timeout,
