@@ -411,23 +411,24 @@ module crl_report #(
   logic                             sequence_we;
   logic           [   ChannelW-1:0] sequence_waddr;
   logic           [NumChannels-1:0] channel_known_q;
+  logic                             time_changed;
   logic                             time_event;
   logic           [           31:0] time_seq;
   logic           [           31:0] skip_seq;
   logic           [           31:0] channel_seq;
 
-  // Both sums are formed ahead of the time compare, which only selects one
-  assign time_event  = !channel_known_q[feed_channel_q] |
-                       (state_rdata.time_high != feed_time_high_q);
-  assign time_seq = state_rdata.seq + 1'b1;
-  assign skip_seq = {state_rdata.seq[31:1] + 1'b1, state_rdata.seq[0]};
-  assign channel_seq = time_event ? skip_seq : time_seq;
+  // Both sums are formed beside the time compare, which only selects one
+  assign time_changed = (state_rdata.time_high != feed_time_high_q);
+  assign time_event   = !channel_known_q[feed_channel_q] | time_changed;
+  assign time_seq     = state_rdata.seq + 1'b1;
+  assign skip_seq     = {state_rdata.seq[31:1] + 1'b1, state_rdata.seq[0]};
+  assign channel_seq  = time_event ? skip_seq : time_seq;
 
   always_comb begin
     if (walking_q) begin
       sequence_we    = (32'(walk_q) < NumChannels);
       sequence_waddr = ChannelW'(walk_q);
-      state_wdata  = '0;
+      state_wdata    = '0;
     end else begin
       sequence_we           = feed_go;
       sequence_waddr        = feed_channel_q;
