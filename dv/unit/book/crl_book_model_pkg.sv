@@ -930,6 +930,7 @@ package crl_book_model_pkg;
       longint unsigned volume;
       longint unsigned imbalance;
       longint unsigned left;
+      crl_result_t     result;
       inst = msg.instrument;
       // A book that does not cross still gets its uncross record, all zero
       if (!crossed_range(inst, low, high) || !uncross_tick(inst, tick, volume, imbalance)) begin
