@@ -1503,6 +1503,7 @@ package tb_top_pkg;
       first = feed_event_cycle[events_before+10];
       interval = real'(feed_event_cycle[events_before+count-11] - first) / real'(count - 21);
       $display("MEASURED %s %0.2f", label, interval);
+      print_feed_busy(label, first, feed_event_cycle[events_before+count-11]);
       target = (instruments == 1) ? SingleInstrumentTarget : InterleavedTarget;
       if (interval > target + RateTolerance)
         tb_error($sformatf("%s: %0.2f cycles per message, target %0.2f", label, interval, target));

@@ -152,6 +152,22 @@ function void count_by_time(ref bit [263:0] log[$], input logic [63:0] bound, ou
   end
 endfunction
 
+// Feed events have only a time offset, so their full times come from the
+// scoreboard. A time event belongs with the event that follows it.
+function void count_feed_by_time(crl_tb_scoreboard live, input logic [63:0] bound,
+                                 output int below, output int not_above);
+  below     = 0;
+  not_above = 0;
+  foreach (live.feed_log[i]) begin
+    logic [63:0] stamp;
+    stamp = live.feed_time_log[i];
+    if (live.feed_log[i][7:0] == FeedTime && i + 1 < live.feed_log.size())
+      stamp = live.feed_time_log[i+1];
+    if (stamp < bound) below++;
+    if (stamp <= bound) not_above++;
+  end
+endfunction
+
 // Compares the outputs of an outputs-on replay with the live run. With a
 // halt at a known message, the replay must give every output of the
 // messages before it and none of the messages after it. A halt stamp of all
@@ -173,7 +189,7 @@ function void compare_replay_outputs(crl_tb_scoreboard live, crl_tb_scoreboard r
   end
   least = live.feed_log.size();
   most  = live.feed_log.size();
-  if (halted) count_by_time(live.feed_log, halt_stamp, least, most);
+  if (halted) count_feed_by_time(live, halt_stamp, least, most);
   if (halted && halt_stamp == '1) least = 0;
   compare_prefix("feed events", live.feed_log, replayed.feed_log, least, most);
   $display("replay: %0d reports and %0d feed events compared with the live run",
