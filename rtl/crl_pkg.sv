@@ -74,6 +74,32 @@ package crl_pkg;
     EnPriceBand:    1'b1
   };
 
+  localparam crl_cfg_t CfgMin = '{
+    NumPorts:       2,
+    NumSessions:    16,
+    NumInstruments: 1,
+    NumTicks:       64,
+    NumOrders:      1024,
+    MaxInFlight:    1,
+    EnAuction:      1'b1,
+    EnIceberg:      1'b1,
+    EnStp:          1'b1,
+    EnPriceBand:    1'b1
+  };
+
+  localparam crl_cfg_t CfgMin2 = '{
+    NumPorts:       2,
+    NumSessions:    16,
+    NumInstruments: 1,
+    NumTicks:       64,
+    NumOrders:      1024,
+    MaxInFlight:    2,
+    EnAuction:      1'b1,
+    EnIceberg:      1'b1,
+    EnStp:          1'b1,
+    EnPriceBand:    1'b1
+  };
+
   // --------------------------------------------------------------------------
   // Fixed field widths
   // --------------------------------------------------------------------------

@@ -1,0 +1,2 @@
+-f rtl/crl_sources.f
+rtl/builds/crl_min.sv
