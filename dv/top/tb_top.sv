@@ -17,6 +17,12 @@ module tb_top;
 `elsif CRL_BUILD_LARGE
   `define CRL_TB_BUILD crl_large
   localparam crl_cfg_t Cfg = CfgLarge;
+`elsif CRL_BUILD_MIN
+  `define CRL_TB_BUILD crl_min
+  localparam crl_cfg_t Cfg = CfgMin;
+`elsif CRL_BUILD_MIN2
+  `define CRL_TB_BUILD crl_min2
+  localparam crl_cfg_t Cfg = CfgMin2;
 `elsif CRL_BUILD_LEAN
   `define CRL_TB_BUILD crl_lean
   localparam crl_cfg_t Cfg = CfgLean;

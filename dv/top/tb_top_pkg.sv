@@ -240,9 +240,11 @@ package tb_top_pkg;
             max_lots: 1000
         };
       end
-      inst_table[1].lot_size   = 10;
-      inst_table[1].max_lots   = 50;
-      inst_table[2].band_ticks = 4;
+      if (!single_instrument()) begin
+        inst_table[1].lot_size   = 10;
+        inst_table[1].max_lots   = 50;
+        inst_table[2].band_ticks = 4;
+      end
       for (int s = 0; s < int'(cfg.NumSessions); s++) begin
         session_table[s] = '{
             defined: (s < session_count),
@@ -268,6 +270,16 @@ package tb_top_pkg;
       session_table[6].notional_limit = 100_000;
       session_table[13].enable        = 0;
       traffic_sessions                = '{0, 1, 2, 3, 7, 8, 9, 10, 11, 12};
+    endfunction
+
+    // Builds with fewer than 8 instruments run the tests that adapt on
+    // instrument 0 alone
+    function bit single_instrument();
+      return cfg.NumInstruments < 8;
+    endfunction
+
+    function int on_build(int instrument);
+      return single_instrument() ? 0 : instrument;
     endfunction
 
     function void randomize_links();
@@ -448,8 +460,24 @@ package tb_top_pkg;
       for (int i = 0; i < inst_count; i++) admin(make_inst_define(i, inst_table[i]));
       for (int s = 0; s < session_count; s++) admin(make_session_define(s, session_table[s]));
       for (int i = 0; i < inst_count; i++) admin(make_state(i, StateContinuous));
-      admin(make_ref_price(2, price_at(2, mid_tick)));
+      if (!single_instrument()) admin(make_ref_price(2, price_at(2, mid_tick)));
       drain(100_000, "configuration");
+    endtask
+
+    // The book is emptied first, because the specification does not say what a
+    // new definition does to resting orders
+    task redefine(int instrument, int unsigned lot_size, int unsigned max_lots,
+                  int unsigned band_ticks);
+      drain();
+      admin(make_admin_mass(instrument));
+      drain();
+      inst_table[instrument].lot_size   = lot_size;
+      inst_table[instrument].max_lots   = max_lots;
+      inst_table[instrument].band_ticks = band_ticks;
+      admin(make_inst_define(instrument, inst_table[instrument]));
+      admin(make_state(instrument, StateContinuous));
+      if (band_ticks != 0) admin(make_ref_price(instrument, price_at(instrument, mid_tick)));
+      drain();
     endtask
 
     // -------------------------------------------------------------------------
@@ -557,7 +585,7 @@ package tb_top_pkg;
               quantity,
               TifDay,
               crl_stp_e'(rng.range(
-                  StpCancelResting, StpCancelBoth))
+                  StpCancelResting, StpDecrement))
           );
         end else begin
           frame = limit(instrument, side, level, quantity);
@@ -713,6 +741,11 @@ package tb_top_pkg;
       crl_frame_t frame;
       crl_body_new_t body;
       longint id;
+      int lot_inst;
+      int state_inst;
+      int band_inst;
+      int book_inst;
+      int other_inst;
       configure();
 
       // Ingress field checks
@@ -796,8 +829,13 @@ package tb_top_pkg;
       submit(0, make_new_order(0, 0, 0, SideBuy, OrdLimit, TifDay, price_at(0, 10) + 3, 10));
       submit(0, make_new_order(0, 0, 0, SideBuy, OrdLimit, TifDay, price_at(0, 0) - 5, 10));
       submit(0, make_new_order(0, 0, 0, SideBuy, OrdLimit, TifDay, price_at(0, cfg.NumTicks), 10));
-      submit(0, make_new_order(0, 0, 1, SideBuy, OrdLimit, TifDay, price_at(1, 10), 15));
-      submit(0, make_new_order(0, 0, 1, SideBuy, OrdLimit, TifDay, price_at(1, 10), 510));
+      lot_inst = on_build(1);
+      if (single_instrument()) redefine(0, 10, 50, 0);
+      submit(0, make_new_order(
+             0, 0, lot_inst, SideBuy, OrdLimit, TifDay, price_at(lot_inst, 10), 15));
+      submit(0, make_new_order(
+             0, 0, lot_inst, SideBuy, OrdLimit, TifDay, price_at(lot_inst, 10), 510));
+      if (single_instrument()) redefine(0, 1, 1000, 0);
       submit(6, make_new_order(0, 0, 0, SideBuy, OrdLimit, TifDay, price_at(0, 10), 200));
       drain();
       admin(make_global(0));
@@ -807,30 +845,46 @@ package tb_top_pkg;
       admin(make_global(1));
       drain();
 
+      // Trading states
+      state_inst = on_build(3);
+      admin(make_state(state_inst, StateHalted));
+      drain();
+      submit(0, limit(state_inst, SideBuy, 10, 5));
+      drain();
+      admin(make_state(state_inst, StateClosed));
+      drain();
+      submit(0, limit(state_inst, SideBuy, 10, 5));
+      drain();
+      admin(make_state(state_inst, StateContinuous));
+
+      // Price band
+      band_inst = on_build(2);
+      if (single_instrument()) redefine(0, 1, 1000, 4);
+      submit(1, limit(band_inst, SideBuy, mid_tick + 10, 5));
+      if (single_instrument()) redefine(0, 1, 1000, 0);
+
       // Book checks
-      admin(make_state(3, StateHalted));
+      book_inst = on_build(4);
+
+      // On a single instrument the wrong-instrument cancel names one outside
+      // the build, so it is rejected as a bad instrument
+      other_inst = single_instrument() ? int'(cfg.NumInstruments) : 5;
+      submit(1, limit(book_inst, SideSell, 20, 5));
       drain();
-      submit(0, limit(3, SideBuy, 10, 5));
+      submit(0, make_new_order(
+             0, 0, book_inst, SideBuy, OrdLimit, TifFok, price_at(book_inst, 20), 6));
+      submit(0, make_new_order(
+             0, 0, book_inst, SideBuy, OrdLimit, TifDay, price_at(book_inst, 20), 5, 0, 1));
+      submit(0, make_new_order(
+             0, 0, book_inst, SideBuy, OrdMinQty, TifIoc, price_at(book_inst, 20), 8, 6));
       drain();
-      admin(make_state(3, StateClosed));
-      drain();
-      submit(0, limit(3, SideBuy, 10, 5));
-      drain();
-      admin(make_state(3, StateContinuous));
-      submit(1, limit(2, SideBuy, mid_tick + 10, 5));
-      submit(1, limit(4, SideSell, 20, 5));
-      drain();
-      submit(0, make_new_order(0, 0, 4, SideBuy, OrdLimit, TifFok, price_at(4, 20), 6));
-      submit(0, make_new_order(0, 0, 4, SideBuy, OrdLimit, TifDay, price_at(4, 20), 5, 0, 1));
-      submit(0, make_new_order(0, 0, 4, SideBuy, OrdMinQty, TifIoc, price_at(4, 20), 8, 6));
-      drain();
-      id = need_resting(1, 4, 20);
-      submit(0, make_cancel(0, 0, 4, 32'(cfg.NumOrders - 1)));
-      submit(0, make_cancel(0, 0, 4, 32'(id)));
-      submit(1, make_cancel(0, 0, 5, 32'(id)));
-      submit(1, make_modify(0, 0, 4, 32'(id), price_at(4, 20), 0));
-      submit(1, make_cancel(0, 0, 4, 32'(id)));
-      submit(1, make_cancel(0, 0, 4, 32'(id)));
+      id = need_resting(1, book_inst, 20);
+      submit(0, make_cancel(0, 0, book_inst, 32'(cfg.NumOrders - 1)));
+      submit(0, make_cancel(0, 0, book_inst, 32'(id)));
+      submit(1, make_cancel(0, 0, other_inst, 32'(id)));
+      submit(1, make_modify(0, 0, book_inst, 32'(id), price_at(book_inst, 20), 0));
+      submit(1, make_cancel(0, 0, book_inst, 32'(id)));
+      submit(1, make_cancel(0, 0, book_inst, 32'(id)));
       drain();
     endtask
 
@@ -1221,23 +1275,24 @@ package tb_top_pkg;
         int session;
         session = traffic_sessions[i%traffic_sessions.size()];
         while (port_queue[links[session].port].size() > 6) @(tick);
-        submit(session, limit(3 + i % 4, SideBuy, (i / 4) % (mid_tick - 4), 1), 0);
+        submit(session, limit(on_build(3 + i % 4), SideBuy, (i / 4) % (mid_tick - 4), 1), 0);
       end
       drain(600_000, "the pool to fill");
-      submit(0, limit(3, SideBuy, 5, 1));
+      submit(0, limit(on_build(3), SideBuy, 5, 1));
       drain();
 
-      // A returned slot comes back with the next generation
-      first_id = need_resting(0, 3, 0);
-      submit(0, make_cancel(0, 0, 3, 32'(first_id)));
-      submit(0, limit(4, SideBuy, 6, 2));
+      // A returned slot comes back with the next generation. The new order is
+      // a sell above every resting buy, so it is the only order at its tick.
+      first_id = need_resting(0, on_build(3), 0);
+      submit(0, make_cancel(0, 0, on_build(3), 32'(first_id)));
+      submit(0, limit(on_build(4), SideSell, mid_tick + 6, 2));
       drain();
-      reused_id = need_resting(0, 4, 6);
+      reused_id = need_resting(0, on_build(4), mid_tick + 6);
       if ((reused_id & ((1 << id_slot_w(cfg)) - 1)) != (first_id & ((1 << id_slot_w(cfg)) - 1)))
         tb_error($sformatf("pool: freed ID %0h, next order got %0h", first_id, reused_id));
-      submit(0, make_cancel(0, 0, 3, 32'(first_id)));
-      submit(0, limit(5, SideBuy, 6, 2));
-      submit(0, make_cancel(0, 0, 4, 32'(reused_id)));
+      submit(0, make_cancel(0, 0, on_build(3), 32'(first_id)));
+      submit(0, limit(on_build(5), SideBuy, 6, 2));
+      submit(0, make_cancel(0, 0, on_build(4), 32'(reused_id)));
       drain();
     endtask
 
@@ -1539,7 +1594,9 @@ package tb_top_pkg;
     // -------------------------------------------------------------------------
 
     task run_test(string name);
-      if (cfg.NumInstruments >= 8 && cfg.NumTicks >= 64) begin
+      // Random traffic, the error test and pool exhaustion adapt to fewer instruments
+      if (cfg.NumTicks >= 64 && (cfg.NumInstruments >= 8 || (single_instrument() &&
+          name inside {"top_random_1inst", "top_errors", "top_pool_exhaustion"}))) begin
         case (name)
           "top_smoke":                     test_smoke();
           "top_random_1inst":              test_random(1, 600);
@@ -1598,7 +1655,7 @@ package tb_top_pkg;
           default:                         $fatal(1, "unknown test %s", name);
         endcase
       end else begin
-        $fatal(1, "the top-level tests need at least 8 instruments and 64 ticks");
+        $fatal(1, "test %s needs at least 8 instruments and 64 ticks", name);
       end
     endtask
 
