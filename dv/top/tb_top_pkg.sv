@@ -577,7 +577,9 @@ package tb_top_pkg;
               quantity * 3,
               quantity
           );
-        end else if (rich && kind < 40 && session inside {2, 3} && cfg.EnStp) begin
+        end else if (rich && kind < 70 && session inside {2, 3} && cfg.EnStp) begin
+          // Sessions 2 and 3 share a self-trade group. Each of their day limits
+          // carries a mode, so that every mode meets resting orders of the group.
           frame = limit(
               instrument,
               side,
@@ -1595,8 +1597,8 @@ package tb_top_pkg;
 
     task run_test(string name);
       // Random traffic, the error test and pool exhaustion adapt to fewer instruments
-      if (cfg.NumTicks >= 64 && (cfg.NumInstruments >= 8 || (single_instrument() &&
-          name inside {"top_random_1inst", "top_errors", "top_pool_exhaustion"}))) begin
+      if (cfg.NumTicks >= 64 && (cfg.NumInstruments >= 8 ||
+          name inside {"top_random_1inst", "top_errors", "top_pool_exhaustion"})) begin
         case (name)
           "top_smoke":                     test_smoke();
           "top_random_1inst":              test_random(1, 600);
