@@ -56,7 +56,9 @@ module crl_report #(
   localparam int unsigned FeedDepth = 2;
   localparam int unsigned PortSelW = clog2_min1(NumPorts);
   localparam int unsigned SessionAddrW = $clog2(NumSessions);
-  localparam int unsigned InstrAddrW = $clog2(NumInstr);
+  localparam int unsigned InstrAddrW = clog2_min1(NumInstr);
+  // The RAM wrapper needs two rows, so one instrument gets a spare row
+  localparam int unsigned ChannelRows = (NumInstr > 1) ? NumInstr : 2;
   localparam int unsigned WalkRows     = (NumSessions > NumInstr) ?
                                          ((NumSessions > NumChannels) ? NumSessions : NumChannels) :
                                          ((NumInstr > NumChannels) ? NumInstr : NumChannels);
@@ -254,7 +256,7 @@ module crl_report #(
   );
 
   crl_ram_1r1w #(
-      .Depth(NumInstr),
+      .Depth(ChannelRows),
       .Width(ChannelW)
   ) u_channel_table (
       .clk_i  (clk_i),

@@ -434,7 +434,7 @@ module crl_sequencer #(
 
   a_credit_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      in_flight_q <= CreditBits'(Cfg.MaxInFlight));
+      32'(in_flight_q) <= Cfg.MaxInFlight);
 
   a_no_retire_without_release :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
