@@ -98,7 +98,7 @@ package crl_pkg;
   localparam int unsigned BeatW     = 64;
   localparam int unsigned BeatsPerFrame = FrameW / BeatW;
 
-  localparam int unsigned MulLatency = 3;
+  localparam int unsigned MulLatency = 4;
   localparam int unsigned InstStaticLatency = 2;
   localparam int unsigned AuctionLatency = 3;
   localparam int unsigned OpSlotCycles = 4;

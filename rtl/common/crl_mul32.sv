@@ -1,6 +1,6 @@
 // ============================================================================
 // crl_mul32.sv
-// Three-stage unsigned 32x32 multiplier
+// Four-stage unsigned 32x32 multiplier
 // ============================================================================
 
 module crl_mul32 (
@@ -14,24 +14,40 @@ module crl_mul32 (
 );
 
   localparam int unsigned HalfBits = 16;
-  localparam int unsigned Latency = 3;
+  localparam int unsigned ByteBits = 8;
+  localparam int unsigned Latency = 4;
 
   typedef logic [HalfBits-1:0] half_t;
+  typedef logic [HalfBits+ByteBits-1:0] slice_t;
   typedef logic [2*HalfBits-1:0] partial_t;
 
   // ----------------------------------------------------------------------------
-  // Stage 1: partial products
+  // Stage 1: 16x8 slices
   // ----------------------------------------------------------------------------
 
-  half_t a_low;
-  half_t a_high;
-  half_t b_low;
-  half_t b_high;
+  // A 16x16 multiply does not fit one cycle at the slow corner, so each one
+  // is split into two 16x8 slices that are summed in the next stage.
+  half_t  [1:0] a_half;
+  slice_t [1:0] low_slice_q;
+  slice_t [1:0] high_slice_q;
+  slice_t [1:0] low_high_slice_q;
+  slice_t [1:0] high_low_slice_q;
 
-  assign a_low  = a_i[HalfBits-1:0];
-  assign a_high = a_i[2*HalfBits-1:HalfBits];
-  assign b_low  = b_i[HalfBits-1:0];
-  assign b_high = b_i[2*HalfBits-1:HalfBits];
+  assign a_half[0] = a_i[HalfBits-1:0];
+  assign a_half[1] = a_i[2*HalfBits-1:HalfBits];
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned part = 0; part < 2; part++) begin
+      low_slice_q[part]      <= a_half[0] * b_i[part*ByteBits+:ByteBits];
+      high_slice_q[part]     <= a_half[1] * b_i[HalfBits+part*ByteBits+:ByteBits];
+      low_high_slice_q[part] <= a_half[0] * b_i[HalfBits+part*ByteBits+:ByteBits];
+      high_low_slice_q[part] <= a_half[1] * b_i[part*ByteBits+:ByteBits];
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Stage 2: partial products
+  // ----------------------------------------------------------------------------
 
   partial_t low_low_q;
   partial_t low_high_q;
@@ -39,14 +55,14 @@ module crl_mul32 (
   partial_t high_high_q;
 
   always_ff @(posedge clk_i) begin
-    low_low_q   <= a_low * b_low;
-    low_high_q  <= a_low * b_high;
-    high_low_q  <= a_high * b_low;
-    high_high_q <= a_high * b_high;
+    low_low_q   <= partial_t'(low_slice_q[0]) + {low_slice_q[1], ByteBits'(0)};
+    low_high_q  <= partial_t'(low_high_slice_q[0]) + {low_high_slice_q[1], ByteBits'(0)};
+    high_low_q  <= partial_t'(high_low_slice_q[0]) + {high_low_slice_q[1], ByteBits'(0)};
+    high_high_q <= partial_t'(high_slice_q[0]) + {high_slice_q[1], ByteBits'(0)};
   end
 
   // ----------------------------------------------------------------------------
-  // Stage 2: cross sum
+  // Stage 3: cross sum
   // ----------------------------------------------------------------------------
 
   logic     [2*HalfBits:0] cross_q;
@@ -60,7 +76,7 @@ module crl_mul32 (
   end
 
   // ----------------------------------------------------------------------------
-  // Stage 3: final add
+  // Stage 4: final add
   // ----------------------------------------------------------------------------
 
   // The low 16 bits of the product need no add, so the carry chain is 48 bits.

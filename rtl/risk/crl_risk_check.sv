@@ -37,8 +37,9 @@ module crl_risk_check #(
   localparam int unsigned Stages = 10;
   localparam int unsigned MulStart = 3;
   localparam int unsigned MulBack = MulStart + MulLatency;
-  localparam int unsigned MulCheck = MulBack + 1;
-  localparam int unsigned MulEnd = MulCheck + MulLatency;
+  localparam int unsigned BackLatency = 3;
+  localparam int unsigned MulEnd = MulBack + BackLatency;
+  localparam int unsigned Checks = 3;
   localparam int unsigned TableLatency = 2;
   localparam logic [TickW-1:0] LastTick = TickW'(Cfg.NumTicks - 1);
   localparam logic [TickW-1:0] MaxBand = '1;
@@ -290,29 +291,18 @@ module crl_risk_check #(
   logic          lot_product_valid;
   logic          aux_product_valid;
   logic          notional_product_valid;
-  logic          tick_check_valid;
-  logic          lot_check_valid;
-  logic          aux_check_valid;
   // verilator lint_off UNUSEDSIGNAL  // stage taps and products read in part
   check_t        start;
   check_t        back;
   logic   [63:0] tick_product;
   logic   [63:0] lot_product;
   logic   [63:0] aux_product;
-  check_t        quotient;
   // verilator lint_on UNUSEDSIGNAL
   logic   [63:0] notional_product;
-  logic   [63:0] tick_check;
-  logic   [63:0] lot_check;
-  logic   [63:0] aux_check;
   check_t        divided;
 
   assign start = stage_q[MulStart];
-  assign back = stage_q[MulBack];
-
-  // The quotients are registered before they are multiplied back, so the
-  // multiplier inputs come straight from flops
-  assign quotient = stage_q[MulCheck];
+  assign back  = stage_q[MulBack];
 
   crl_mul32 u_tick_mul (
       .clk_i      (clk_i),
@@ -365,36 +355,39 @@ module crl_risk_check #(
         (notional_product[NotionalW-1:0] > back.limit);
   end
 
+  // --------------------------------------------------------------------------
+  // Multiply-back checks
+  // --------------------------------------------------------------------------
 
-  crl_mul32 u_tick_check (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (valid_q[MulCheck]),
-      .a_i        (quotient.ticks),
-      .b_i        ({16'd0, quotient.tick_size}),
-      .out_valid_o(tick_check_valid),
-      .product_o  (tick_check)
-  );
+  // Sizes are 16 bits, so each multiply-back is a 32x16 product summed from
+  // 16x8 slices in two stages, one fewer than crl_mul32 takes. The third
+  // stage compares the sum with the dividend.
+  logic [Checks-1:0][31:0]             back_quotient;
+  logic [Checks-1:0][15:0]             back_size;
+  logic [Checks-1:0][31:0]             back_dividend;
+  logic [Checks-1:0][ 1:0][ 1:0][23:0] slice_q;
+  logic [Checks-1:0][ 1:0][31:0]       partial_q;
+  logic [Checks-1:0]                   exact_q;
 
-  crl_mul32 u_lot_check (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (valid_q[MulCheck]),
-      .a_i        (quotient.lots),
-      .b_i        ({16'd0, quotient.lot_size}),
-      .out_valid_o(lot_check_valid),
-      .product_o  (lot_check)
-  );
+  assign back_quotient = {divided.aux_lots, divided.lots, divided.ticks};
+  assign back_size = {divided.lot_size, divided.lot_size, divided.tick_size};
+  assign back_dividend = {
+    stage_q[MulEnd-1].aux, stage_q[MulEnd-1].quantity, stage_q[MulEnd-1].offset
+  };
 
-  crl_mul32 u_aux_check (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (valid_q[MulCheck]),
-      .a_i        (quotient.aux_lots),
-      .b_i        ({16'd0, quotient.lot_size}),
-      .out_valid_o(aux_check_valid),
-      .product_o  (aux_check)
-  );
+  always_ff @(posedge clk_i) begin
+    for (int check = 0; check < Checks; check++) begin
+      for (int half = 0; half < 2; half++) begin
+        for (int part = 0; part < 2; part++) begin
+          slice_q[check][half][part] <=
+              back_quotient[check][half*16+:16] * back_size[check][part*8+:8];
+        end
+        partial_q[check][half] <= 32'(slice_q[check][half][0]) + {slice_q[check][half][1], 8'd0};
+      end
+      exact_q[check] <= 48'(partial_q[check][0]) + {partial_q[check][1], 16'd0} ==
+          48'(back_dividend[check]);
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Stage registers
@@ -426,10 +419,10 @@ module crl_risk_check #(
   crl_reason_e reason;
 
   assign last          = stage_q[MulEnd];
-  assign off_tick      = tick_check != {32'd0, last.offset};
+  assign off_tick      = !exact_q[0];
   assign beyond_ladder = last.ticks >= Cfg.NumTicks;
-  assign lot_bad       = lot_check != {32'd0, last.quantity};
-  assign aux_bad       = aux_check != {32'd0, last.aux};
+  assign lot_bad       = !exact_q[1];
+  assign aux_bad       = !exact_q[2];
   assign lots_over     = last.lots > {16'd0, last.max_lots};
 
   // First failure wins, in the order of the new-order checks
@@ -500,8 +493,7 @@ module crl_risk_check #(
   a_products_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       {tick_product_valid, lot_product_valid, aux_product_valid, notional_product_valid} ==
-      {4{valid_q[MulBack]}} &&
-      {tick_check_valid, lot_check_valid, aux_check_valid} == {3{valid_q[MulEnd]}});
+      {4{valid_q[MulBack]}});
 
   a_exact_tick :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -52,12 +52,13 @@ module tb_crl_mul32;
 
   function automatic logic [31:0] random_operand();
     case ($urandom_range(
-        5
+        6
     ))
       0: return '0;
       1: return '1;
       2: return 32'($urandom_range(65535));
       3: return {16'($urandom_range(65535)), 16'hffff};
+      4: return 32'hff << (8 * $urandom_range(3));
       default: return $urandom;
     endcase
   endfunction
