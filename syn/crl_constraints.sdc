@@ -20,12 +20,13 @@ create_clock -name clk_i -period $clock_period [get_ports clk_i]
 # Ports
 # ----------------------------------------------------------------------------
 
-set data_inputs [all_inputs]
-set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports clk_i]]
-set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports rst_ni]]
+# rst_ni takes the same input delays as the data inputs, so that its
+# recovery and removal checks are timed once it is no longer false-pathed.
+set timed_inputs [all_inputs]
+set timed_inputs [lsearch -inline -all -not -exact $timed_inputs [get_ports clk_i]]
 
-set_input_delay  -clock clk_i -max $input_max_delay  $data_inputs
-set_input_delay  -clock clk_i -min $input_min_delay  $data_inputs
+set_input_delay  -clock clk_i -max $input_max_delay  $timed_inputs
+set_input_delay  -clock clk_i -min $input_min_delay  $timed_inputs
 set_output_delay -clock clk_i -max $output_max_delay [all_outputs]
 set_output_delay -clock clk_i -min $output_min_delay [all_outputs]
 
@@ -33,8 +34,9 @@ set_output_delay -clock clk_i -min $output_min_delay [all_outputs]
 # Exceptions
 # ----------------------------------------------------------------------------
 
-# rst_ni is released by the chip reset synchronizer, whose distribution tree
-# is timed at chip level. Inside the block the net is unbuffered before
-# placement, so its recovery paths would only report the missing tree. Setup
-# slack read before placement therefore covers data pins only.
-set_false_path -from [get_ports rst_ni]
+# rst_ni is released by the chip reset synchronizer. Before placement the net
+# has no buffer tree, so its recovery paths would only report the missing
+# tree and setup slack covers data pins only. The flow canonicalizes this
+# file after synthesis, and make pnr lifts the exception before clock tree
+# synthesis with syn/crl_reset_timing.tcl.
+set_false_path -from [get_ports rst_ni] ;# unbuffered until placement, lifted before CTS

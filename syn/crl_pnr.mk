@@ -11,3 +11,6 @@ export DESIGN_NAME       = crl_small
 export DESIGN_NICKNAME   = crl_small
 export CORE_UTILIZATION  = 30
 export PLACE_DENSITY     = 0.55
+
+# Reset recovery and removal are timed from clock tree synthesis on
+export PRE_CTS_TCL       = $(CRL_ROOT)/syn/crl_reset_timing.tcl
