@@ -109,7 +109,9 @@ module crl_control_regs #(
   // decode for pslverr and the counter words are registered in the cycle
   // before, from the address of the setup phase, so the read path does not
   // run from paddr through the register mux to prdata in one cycle. Writes
-  // decode paddr in the access phase.
+  // decode paddr in the access phase, except the doorbell and the
+  // cancel-on-disconnect request, which can raise pslverr and so take their
+  // select lines from the setup phase too.
   logic        alive_q;
   logic        access;
   logic        write;
@@ -434,6 +436,8 @@ module crl_control_regs #(
   logic       [MailboxWords-1:0][31:0] mailbox_data_q;
   logic                                mailbox_full_q;
   crl_frame_t                          mailbox_frame_q;
+  logic                                sel_mailbox_ctrl_q;
+  logic                                sel_cod_q;
   logic                                doorbell;
   logic                                doorbell_refused;
   logic                                cod_write;
@@ -441,9 +445,9 @@ module crl_control_regs #(
   logic                                cod_valid_q;
   logic       [    SessionW-1:0]       cod_session_q;
 
-  assign doorbell         = write & sel_mailbox_ctrl & strobe[0] & wdata[MbxDoorbell];
+  assign doorbell         = write & sel_mailbox_ctrl_q & strobe[0] & wdata[MbxDoorbell];
   assign doorbell_refused = mailbox_full_q | !ready_i;
-  assign cod_write        = write & sel_cod;
+  assign cod_write        = write & sel_cod_q;
   assign cod_refused      = cod_valid_q | !ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -576,19 +580,23 @@ module crl_control_regs #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_data_q       <= '0;
-      read_carry_q      <= 1'b0;
-      read_high_q       <= '0;
-      read_high_carry_q <= 1'b0;
-      read_mapped_q     <= 1'b0;
-      read_only_q       <= 1'b0;
+      read_data_q        <= '0;
+      read_carry_q       <= 1'b0;
+      read_high_q        <= '0;
+      read_high_carry_q  <= 1'b0;
+      read_mapped_q      <= 1'b0;
+      read_only_q        <= 1'b0;
+      sel_mailbox_ctrl_q <= 1'b0;
+      sel_cod_q          <= 1'b0;
     end else if (apb_req_i.psel) begin
-      read_data_q       <= rdata;
-      read_carry_q      <= in_counters & counter_high & !snapshot_hit & carry_q[counter_index];
-      read_high_q       <= count_high_q[counter_index];
-      read_high_carry_q <= carry_q[counter_index];
-      read_mapped_q     <= mapped;
-      read_only_q       <= read_only;
+      read_data_q        <= rdata;
+      read_carry_q       <= in_counters & counter_high & !snapshot_hit & carry_q[counter_index];
+      read_high_q        <= count_high_q[counter_index];
+      read_high_carry_q  <= carry_q[counter_index];
+      read_mapped_q      <= mapped;
+      read_only_q        <= read_only;
+      sel_mailbox_ctrl_q <= sel_mailbox_ctrl;
+      sel_cod_q          <= sel_cod;
     end
   end
 
