@@ -390,13 +390,18 @@ module crl_ingress #(
   logic [        32:0]       deadline_low_q;
   logic [        31:0]       deadline_high_q;
   logic [        63:0]       deadline_q;
-  logic                      passed_hi_gt_q;
-  logic                      passed_hi_eq_q;
-  logic                      passed_lo_ge_q;
+  logic [         3:0]       passed_gt_q;
+  logic [         3:0]       passed_eq_q;
+  logic                      passed;
   logic [PortBits-1:0]       scan_q;
   logic                      idle_on;
 
   assign idle_on = settings_i.idle_bound_ns != '0;
+
+  // time_i arrives late in the cycle, so it is compared with the deadline in
+  // 16-bit quarters, which are combined here from flops.
+  assign passed = passed_gt_q[3] | passed_eq_q[3] & (passed_gt_q[2] | passed_eq_q[2] &
+      (passed_gt_q[1] | passed_eq_q[1] & (passed_gt_q[0] | passed_eq_q[0])));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -408,9 +413,8 @@ module crl_ingress #(
       deadline_low_q  <= '0;
       deadline_high_q <= '0;
       deadline_q      <= '0;
-      passed_hi_gt_q  <= 1'b0;
-      passed_hi_eq_q  <= 1'b0;
-      passed_lo_ge_q  <= 1'b0;
+      passed_gt_q     <= '0;
+      passed_eq_q     <= '0;
       for (int unsigned stage = 0; stage < 3; stage++) begin
         check_port_q[stage] <= '0;
       end
@@ -429,11 +433,12 @@ module crl_ingress #(
 
       check_valid_q[2] <= check_valid_q[1];
       check_port_q[2]  <= check_port_q[1];
-      passed_hi_gt_q   <= time_i[63:32] > deadline_q[63:32];
-      passed_hi_eq_q   <= time_i[63:32] == deadline_q[63:32];
-      passed_lo_ge_q   <= time_i[31:0] >= deadline_q[31:0];
+      for (int unsigned quarter = 0; quarter < 4; quarter++) begin
+        passed_gt_q[quarter] <= time_i[quarter*16+:16] > deadline_q[quarter*16+:16];
+        passed_eq_q[quarter] <= time_i[quarter*16+:16] == deadline_q[quarter*16+:16];
+      end
 
-      port_idle_o      <= '0;
+      port_idle_o <= '0;
       for (int unsigned port = 0; port < NumPorts; port++) begin
         if (received[port]) begin
           armed_q[port]   <= 1'b1;
@@ -443,7 +448,7 @@ module crl_ingress #(
         end
         if (check_valid_q[2] && 32'(check_port_q[2]) == port && armed_q[port] &&
             !touched_q[port] && !received[port] && idle_on &&
-            (passed_hi_gt_q || passed_hi_eq_q && passed_lo_ge_q)) begin
+            passed) begin
           port_idle_o[port] <= 1'b1;
           armed_q[port]     <= 1'b0;
         end

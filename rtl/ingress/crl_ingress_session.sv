@@ -92,29 +92,36 @@ module crl_ingress_session #(
   // Time references
   // --------------------------------------------------------------------------
 
-  period_t                period_q;
-  logic    [HighBits-1:0] period_dec_q;
-  logic    [        32:0] limit_low_q;
-  logic    [        31:0] limit_time_high_q;
-  logic    [        63:0] limit_q;
+  period_t        period_q;
+  logic    [16:0] limit_low_q;
+  logic    [16:0] limit_middle_q;
+  logic    [31:0] limit_time_high_q;
+  logic    [16:0] limit_middle;
+  logic    [63:0] limit_q;
 
-  // The future limit time_i + bound is added in two halves and saturates.
+  // The future limit time_i + bound is added in quarters and saturates.
+  // time_i arrives late in the cycle, so only 16-bit adds follow it, and
+  // the carries are resolved from flops in the next cycle.
+  assign limit_middle = limit_middle_q + 17'(limit_low_q[16]);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       period_q          <= '0;
-      period_dec_q      <= '1;
       limit_low_q       <= '0;
+      limit_middle_q    <= '0;
       limit_time_high_q <= '0;
       limit_q           <= '0;
     end else begin
       period_q          <= time_i[63:10];
-      period_dec_q      <= time_i[63:10+SplitBit] - 1'b1;
-      limit_low_q       <= {1'b0, time_i[31:0]} + {1'b0, future_bound_i};
+      limit_low_q       <= {1'b0, time_i[15:0]} + {1'b0, future_bound_i[15:0]};
+      limit_middle_q    <= {1'b0, time_i[31:16]} + {1'b0, future_bound_i[31:16]};
       limit_time_high_q <= time_i[63:32];
-      if (limit_low_q[32] && limit_time_high_q == '1) begin
+      if (limit_middle[16] && limit_time_high_q == '1) begin
         limit_q <= '1;
       end else begin
-        limit_q <= {limit_time_high_q + 32'(limit_low_q[32]), limit_low_q[31:0]};
+        limit_q <= {
+          limit_time_high_q + 32'(limit_middle[16]), limit_middle[15:0], limit_low_q[15:0]
+        };
       end
     end
   end
@@ -191,7 +198,7 @@ module crl_ingress_session #(
     op_q[1]   <= op_i;
     row_q[1]  <= issue_row;
     now_q[1]  <= period_q;
-    now_dec_q <= period_dec_q;
+    now_dec_q <= period_q[PeriodW-1:SplitBit] - 1'b1;
     for (int unsigned stage = 2; stage <= 5; stage++) begin
       op_q[stage]  <= op_q[stage-1];
       row_q[stage] <= row_q[stage-1];

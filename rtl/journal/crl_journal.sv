@@ -239,11 +239,24 @@ module crl_journal #(
   // Events
   // --------------------------------------------------------------------------
 
+  // The mismatch event is registered because the replay compare behind it
+  // would otherwise run on into the counter decode in control. Its count
+  // lands one cycle later.
+  logic replay_mismatch_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replay_mismatch_q <= 1'b0;
+    end else begin
+      replay_mismatch_q <= replay_mismatch;
+    end
+  end
+
   always_comb begin
     events_o                 = '0;
     events_o.retire_msg      = retire_msg_o;
     events_o.journal_retry   = journal_retry;
-    events_o.replay_mismatch = replay_mismatch;
+    events_o.replay_mismatch = replay_mismatch_q;
   end
 
   // --------------------------------------------------------------------------
