@@ -143,6 +143,16 @@ package crl_pkg;
     return OrderIdW - id_slot_w(cfg);
   endfunction
 
+  // Level counts and quantity totals hold every order of the pool on one
+  // level at the largest quantity, so none of them can wrap
+  localparam int unsigned LevelCountW = SlotW + 1;
+  localparam int unsigned LevelQtyW   = QtyW + SlotW + 1;
+
+  // Quantity of every order of the pool together
+  function automatic int unsigned pool_qty_w(crl_cfg_t cfg);
+    return QtyW + slot_w(cfg);
+  endfunction
+
   function automatic int unsigned rob_w(crl_cfg_t cfg);
     return clog2_min1(cfg.MaxInFlight);
   endfunction
@@ -542,14 +552,14 @@ package crl_pkg;
   // Running state of the crossed-range scan: the totals pass sums the bids
   // of the range into buy_above, the evaluation pass walks ticks upward
   typedef struct packed {
-    logic             started;
-    logic [TickW-1:0] cursor;
-    logic [47:0]      sell_below;
-    logic [47:0]      buy_above;
-    logic [47:0]      best_volume;
-    logic [47:0]      best_imbalance;
-    logic [TickW-1:0] best_tick;
-    logic             found;
+    logic                 started;
+    logic [TickW-1:0]     cursor;
+    logic [LevelQtyW-1:0] sell_below;
+    logic [LevelQtyW-1:0] buy_above;
+    logic [LevelQtyW-1:0] best_volume;
+    logic [LevelQtyW-1:0] best_imbalance;
+    logic [TickW-1:0]     best_tick;
+    logic                 found;
   } crl_auction_ctx_t;
 
   // Progress of a multi-op message, parked in the dispatcher window
@@ -685,11 +695,11 @@ package crl_pkg;
 
   // Price level entry
   typedef struct packed {
-    logic [SlotW-1:0] head;
-    logic [SlotW-1:0] tail;
-    logic [15:0]      count;
-    logic [47:0]      visible;
-    logic [47:0]      hidden;
+    logic [SlotW-1:0]       head;
+    logic [SlotW-1:0]       tail;
+    logic [LevelCountW-1:0] count;
+    logic [LevelQtyW-1:0]   visible;
+    logic [LevelQtyW-1:0]   hidden;
   } crl_level_t;
 
   // --------------------------------------------------------------------------

@@ -24,7 +24,9 @@ module crl_auction #(
 
   import crl_pkg::*;
 
-  localparam int unsigned QtyBits = 48;
+  // A sum of one side never exceeds the whole pool, so the sums are exact
+  // in fewer bits than the context keeps
+  localparam int unsigned QtyBits = pool_qty_w(Cfg);
   localparam int unsigned NumCandidates = 4;
   // The running best takes entry 0 of the final pick
   localparam int unsigned NumEntries = NumCandidates + 1;
@@ -64,6 +66,8 @@ module crl_auction #(
   wide_tick_t                     next0;
   wide_tick_t                     next1;
 
+  qty_t                           sell_below;
+  qty_t                           buy_above;
   logic       [NumCandidates-1:0] present;
   tick_t      [NumCandidates-1:0] low;
   tick_t      [NumCandidates-1:0] high;
@@ -71,10 +75,12 @@ module crl_auction #(
 
   assign eval0           = tick_valid_i[0] & ~totals_i;
   assign eval1           = tick_valid_i[1] & ~totals_i;
-  assign buy0            = tick_valid_i[0] ? buy_qty_i[0] : '0;
-  assign buy1            = tick_valid_i[1] ? buy_qty_i[1] : '0;
-  assign sell0           = eval0 ? sell_qty_i[0] : '0;
-  assign sell1           = eval1 ? sell_qty_i[1] : '0;
+  assign buy0            = tick_valid_i[0] ? qty_t'(buy_qty_i[0]) : '0;
+  assign buy1            = tick_valid_i[1] ? qty_t'(buy_qty_i[1]) : '0;
+  assign sell0           = eval0 ? qty_t'(sell_qty_i[0]) : '0;
+  assign sell1           = eval1 ? qty_t'(sell_qty_i[1]) : '0;
+  assign sell_below      = qty_t'(ctx_i.sell_below);
+  assign buy_above       = qty_t'(ctx_i.buy_above);
 
   assign cursor1         = eval0 ? tick_i[0] : ctx_i.cursor;
   assign started1        = ctx_i.started | eval0;
@@ -93,6 +99,10 @@ module crl_auction #(
   assign present[Point1] = eval1;
   assign low[Point1]     = tick_i[1];
   assign high[Point1]    = tick_i[1];
+
+  // Upper bits of the level totals that this build never sets
+  logic unused_upper_bits;
+  assign unused_upper_bits = ^{buy_qty_i, sell_qty_i};
 
   for (genvar candidate = 0; candidate < NumCandidates; candidate++) begin : gen_point
     assign point[candidate] = nearest(ref_tick_i, low[candidate], high[candidate]);
@@ -124,13 +134,13 @@ module crl_auction #(
   always_ff @(posedge clk_i) begin
     s1_totals_q        <= totals_i;
     s1_ctx_q           <= ctx_i;
-    s1_sell_q          <= ctx_i.sell_below;
-    s1_sell_after0_q   <= ctx_i.sell_below + sell0;
-    s1_sell_after1_q   <= ctx_i.sell_below + sell0 + sell1;
-    s1_buy_q           <= ctx_i.buy_above;
-    s1_buy_after0_q    <= ctx_i.buy_above - buy0;
-    s1_buy_after1_q    <= ctx_i.buy_above - buy0 - buy1;
-    s1_buy_total_q     <= ctx_i.buy_above + buy0 + buy1;
+    s1_sell_q          <= sell_below;
+    s1_sell_after0_q   <= sell_below + sell0;
+    s1_sell_after1_q   <= sell_below + sell0 + sell1;
+    s1_buy_q           <= buy_above;
+    s1_buy_after0_q    <= buy_above - buy0;
+    s1_buy_after1_q    <= buy_above - buy0 - buy1;
+    s1_buy_total_q     <= buy_above + buy0 + buy1;
     s1_present_q       <= present;
     s1_point_q         <= point;
     s1_best_distance_q <= distance(ctx_i.best_tick, ref_tick_i);
@@ -182,11 +192,11 @@ module crl_auction #(
     s2_distance_q      <= s1_distance_q;
     s2_best_distance_q <= s1_best_distance_q;
     if (s1_totals_q) begin
-      s2_ctx_q.buy_above <= s1_buy_total_q;
+      s2_ctx_q.buy_above <= LevelQtyW'(s1_buy_total_q);
       s2_present_q       <= '0;
     end else begin
-      s2_ctx_q.buy_above  <= s1_buy_after1_q;
-      s2_ctx_q.sell_below <= s1_sell_after1_q;
+      s2_ctx_q.buy_above  <= LevelQtyW'(s1_buy_after1_q);
+      s2_ctx_q.sell_below <= LevelQtyW'(s1_sell_after1_q);
       s2_present_q        <= s1_present_q;
     end
     for (int candidate = 0; candidate < NumCandidates; candidate++) begin
@@ -205,7 +215,7 @@ module crl_auction #(
   // --------------------------------------------------------------------------
 
   // Every pair is compared at once and the entry that beats all others is
-  // taken, so the stage holds one 48-bit compare instead of a chain of four.
+  // taken, so the stage holds one volume compare instead of a chain of four.
   logic  [NumEntries-1:0] entry_live;
   qty_t  [NumEntries-1:0] entry_volume;
   qty_t  [NumEntries-1:0] entry_imbalance;
@@ -213,8 +223,8 @@ module crl_auction #(
   tick_t [NumEntries-1:0] entry_distance;
 
   assign entry_live[0]      = s2_ctx_q.found;
-  assign entry_volume[0]    = s2_ctx_q.best_volume;
-  assign entry_imbalance[0] = s2_ctx_q.best_imbalance;
+  assign entry_volume[0]    = qty_t'(s2_ctx_q.best_volume);
+  assign entry_imbalance[0] = qty_t'(s2_ctx_q.best_imbalance);
   assign entry_tick[0]      = s2_ctx_q.best_tick;
   assign entry_distance[0]  = s2_best_distance_q;
 
@@ -262,8 +272,8 @@ module crl_auction #(
     result.found = |winner;
     for (int entry = 0; entry < NumEntries; entry++) begin
       if (winner[entry]) begin
-        result.best_volume    = entry_volume[entry];
-        result.best_imbalance = entry_imbalance[entry];
+        result.best_volume    = LevelQtyW'(entry_volume[entry]);
+        result.best_imbalance = LevelQtyW'(entry_imbalance[entry]);
         result.best_tick      = entry_tick[entry];
       end
     end
@@ -308,6 +318,22 @@ module crl_auction #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       step_valid_i |-> (!tick_valid_i[0] || 32'(tick_i[0]) < Cfg.NumTicks) &&
                        (!tick_valid_i[1] || 32'(tick_i[1]) < Cfg.NumTicks));
+
+  function automatic logic fits(input logic [47:0] value);
+    return value == 48'(qty_t'(value));
+  endfunction
+
+  a_level_qty_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      step_valid_i |-> (!tick_valid_i[0] || (fits(
+      buy_qty_i[0]
+  ) && (totals_i || fits(
+      sell_qty_i[0]
+  )))) && (!tick_valid_i[1] || (fits(
+      buy_qty_i[1]
+  ) && (totals_i || fits(
+      sell_qty_i[1]
+  )))));
 
   a_one_winner :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s2_valid_q |-> $onehot0(winner));

@@ -223,7 +223,7 @@ module crl_match_auction #(
   logic                                      scan_in_range;
   logic       [       TickW-1:0]             uncross_tick;
   logic       [      PriceW-1:0]             uncross_price;
-  logic       [            47:0]             level_leaves;
+  logic       [   LevelQtyW-1:0]             level_leaves;
   logic       [        PriceW:0]             div_step_init;
 
   assign auction_totals = ctx_q.phase == PhAucTotals;
@@ -279,8 +279,8 @@ module crl_match_auction #(
 
   // The three compares run side by side to keep one compare per stage
   assign buy_first = buy_leaves_q <= sell_leaves_q;
-  assign buy_within = 48'(buy_leaves_q) <= ctx_q.auction.best_volume;
-  assign sell_within = 48'(sell_leaves_q) <= ctx_q.auction.best_volume;
+  assign buy_within = LevelQtyW'(buy_leaves_q) <= ctx_q.auction.best_volume;
+  assign sell_within = LevelQtyW'(sell_leaves_q) <= ctx_q.auction.best_volume;
   assign volume_left = (buy_first && buy_within) ? buy_leaves_q :
                        (!buy_first && sell_within) ? sell_leaves_q :
                        ctx_q.auction.best_volume[QtyW-1:0];
@@ -301,18 +301,18 @@ module crl_match_auction #(
     sell_row.in_use   = !sell_done;
 
     buy_level         = buy_level_q;
-    buy_level.visible = buy_level_q.visible - 48'(buy_from_visible);
-    buy_level.hidden  = buy_level_q.hidden - 48'(auction_qty_q - buy_from_visible);
+    buy_level.visible = buy_level_q.visible - LevelQtyW'(buy_from_visible);
+    buy_level.hidden  = buy_level_q.hidden - LevelQtyW'(auction_qty_q - buy_from_visible);
     if (buy_done) begin
-      buy_level.count = buy_level_q.count - 16'd1;
+      buy_level.count = buy_level_q.count - LevelCountW'(1);
       buy_level.head  = buy_next_q;
     end
 
     sell_level         = sell_level_q;
-    sell_level.visible = sell_level_q.visible - 48'(sell_from_visible);
-    sell_level.hidden  = sell_level_q.hidden - 48'(auction_qty_q - sell_from_visible);
+    sell_level.visible = sell_level_q.visible - LevelQtyW'(sell_from_visible);
+    sell_level.hidden  = sell_level_q.hidden - LevelQtyW'(auction_qty_q - sell_from_visible);
     if (sell_done) begin
-      sell_level.count = sell_level_q.count - 16'd1;
+      sell_level.count = sell_level_q.count - LevelCountW'(1);
       sell_level.head  = sell_next_q;
     end
   end
@@ -668,7 +668,7 @@ module crl_match_auction #(
         order_we_o    = 1'b1;
         order_addr_o  = buy_slot_q;
         order_wdata_o = buy_row;
-        if (buy_done && buy_level_q.count == 16'd1) begin
+        if (buy_done && buy_level_q.count == LevelCountW'(1)) begin
           bitmap_write_o      = 1'b1;
           bitmap_write_row_o  = {msg_q.instrument, SideBuy};
           bitmap_write_data_o = own_bits_q & ~tick_bit(bid_tick_q);
@@ -687,7 +687,7 @@ module crl_match_auction #(
         order_we_o    = 1'b1;
         order_addr_o  = sell_slot_q;
         order_wdata_o = sell_row;
-        if (sell_done && sell_level_q.count == 16'd1) begin
+        if (sell_done && sell_level_q.count == LevelCountW'(1)) begin
           bitmap_write_o      = 1'b1;
           bitmap_write_row_o  = {msg_q.instrument, SideSell};
           bitmap_write_data_o = opp_bits_q & ~tick_bit(ask_tick_q);
@@ -892,7 +892,7 @@ module crl_match_auction #(
         end
 
         StAucFill6: begin
-          ctx_q.auction.best_volume <= ctx_q.auction.best_volume - 48'(auction_qty_q);
+          ctx_q.auction.best_volume <= ctx_q.auction.best_volume - LevelQtyW'(auction_qty_q);
         end
 
         default: ;
@@ -936,12 +936,12 @@ module crl_match_auction #(
       end
 
       StAucBuy0: begin
-        scan_buy_q[0]  <= own_bits_q[scan_tick_q[0][TickBits-1:0]] ? level_leaves : '0;
+        scan_buy_q[0]  <= own_bits_q[scan_tick_q[0][TickBits-1:0]] ? 48'(level_leaves) : '0;
         scan_sell_q[0] <= '0;
       end
 
       StAucSell0: begin
-        scan_sell_q[0] <= opp_bits_q[scan_tick_q[0][TickBits-1:0]] ? level_leaves : '0;
+        scan_sell_q[0] <= opp_bits_q[scan_tick_q[0][TickBits-1:0]] ? 48'(level_leaves) : '0;
       end
 
       StAucTick1: begin
@@ -949,12 +949,12 @@ module crl_match_auction #(
       end
 
       StAucBuy1: begin
-        scan_buy_q[1]  <= own_bits_q[scan_tick_q[1][TickBits-1:0]] ? level_leaves : '0;
+        scan_buy_q[1]  <= own_bits_q[scan_tick_q[1][TickBits-1:0]] ? 48'(level_leaves) : '0;
         scan_sell_q[1] <= '0;
       end
 
       StAucSell1: begin
-        scan_sell_q[1] <= opp_bits_q[scan_tick_q[1][TickBits-1:0]] ? level_leaves : '0;
+        scan_sell_q[1] <= opp_bits_q[scan_tick_q[1][TickBits-1:0]] ? 48'(level_leaves) : '0;
       end
 
       StAucPrice0: begin
@@ -1066,6 +1066,24 @@ module crl_match_auction #(
   a_uncross_price_exact :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == StAucPriceDone && two_points_q |-> div_rem_q == '0);
+
+  // The evaluator takes 48-bit level totals, which only the large corner can
+  // exceed, with more than 65,536 orders of the largest quantity on one level.
+  logic scan_level_live;
+
+  always_comb begin
+    unique case (state_q)
+      StAucBuy0:  scan_level_live = own_bits_q[scan_tick_q[0][TickBits-1:0]];
+      StAucSell0: scan_level_live = opp_bits_q[scan_tick_q[0][TickBits-1:0]];
+      StAucBuy1:  scan_level_live = own_bits_q[scan_tick_q[1][TickBits-1:0]];
+      StAucSell1: scan_level_live = opp_bits_q[scan_tick_q[1][TickBits-1:0]];
+      default:    scan_level_live = 1'b0;
+    endcase
+  end
+
+  a_level_total_fits_evaluator :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      scan_level_live |-> level_leaves == LevelQtyW'(48'(level_leaves)));
 
   a_uncross_fill_nonzero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -55,7 +55,7 @@ module crl_match_fill #(
 
   assign refill_o = refill;
   assign resting_done_o = removed;
-  assign level_empty_o = removed && (level_i.count == 16'd1);
+  assign level_empty_o = removed && (level_i.count == LevelCountW'(1));
 
   // --------------------------------------------------------------------------
   // Quantities
@@ -119,26 +119,29 @@ module crl_match_fill #(
     level_o = level_i;
     unique case (action_i)
       ActFill: begin
-        level_o.visible = level_i.visible - 48'(fill_qty_i) + (refill ? 48'(refill_qty) : 48'd0);
-        level_o.hidden  = level_i.hidden - (refill ? 48'(refill_qty) : 48'd0);
+        level_o.visible = level_i.visible - LevelQtyW'(fill_qty_i) +
+                          (refill ? LevelQtyW'(refill_qty) : '0);
+        level_o.hidden = level_i.hidden - (refill ? LevelQtyW'(refill_qty) : '0);
       end
       ActRemove: begin
-        level_o.visible = level_i.visible - 48'(resting_i.visible);
-        level_o.hidden  = level_i.hidden - 48'(resting_i.hidden);
+        level_o.visible = level_i.visible - LevelQtyW'(resting_i.visible);
+        level_o.hidden  = level_i.hidden - LevelQtyW'(resting_i.hidden);
       end
       ActReduce: begin
-        level_o.visible = level_i.visible - 48'(resting_i.visible) + 48'(reduce_visible);
-        level_o.hidden = level_i.hidden - 48'(resting_i.hidden) + 48'(reduce_left - reduce_visible);
+        level_o.visible = level_i.visible - LevelQtyW'(resting_i.visible) +
+                          LevelQtyW'(reduce_visible);
+        level_o.hidden = level_i.hidden - LevelQtyW'(resting_i.hidden) +
+                         LevelQtyW'(reduce_left - reduce_visible);
       end
       default: level_o = level_i;
     endcase
     if (removed) begin
-      level_o.count = level_i.count - 16'd1;
+      level_o.count = level_i.count - LevelCountW'(1);
     end
-    if ((removed || refill) && level_i.count != 16'd1) begin
+    if ((removed || refill) && level_i.count != LevelCountW'(1)) begin
       level_o.head = next_i;
     end
-    if (refill && level_i.count != 16'd1) begin
+    if (refill && level_i.count != LevelCountW'(1)) begin
       level_o.tail = level_i.head;
     end
   end

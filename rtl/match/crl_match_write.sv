@@ -114,7 +114,7 @@ module crl_match_write #(
   assign reduce_hidden  = ctx6.msg.quantity - reduce_visible;
   assign unlink_is_head = op6.level.head == op6.slot;
   assign unlink_is_tail = op6.level.tail == op6.slot;
-  assign unlink_empties = op6.level.count == 16'd1;
+  assign unlink_empties = op6.level.count == LevelCountW'(1);
   assign unlink_next    = (op6.kind == OpSweep) ? next6 : op6.next_slot;
 
   // The previous order of a swept one is the last order the sweep skipped in
@@ -125,12 +125,14 @@ module crl_match_write #(
   always_comb begin
     unlink_level = op6.level;
     if (op6.kind == OpNamed && op6.named == NamedReduce) begin
-      unlink_level.visible = op6.level.visible - 48'(op6.row.visible) + 48'(reduce_visible);
-      unlink_level.hidden  = op6.level.hidden - 48'(op6.row.hidden) + 48'(reduce_hidden);
+      unlink_level.visible = op6.level.visible - LevelQtyW'(op6.row.visible) +
+                             LevelQtyW'(reduce_visible);
+      unlink_level.hidden  = op6.level.hidden - LevelQtyW'(op6.row.hidden) +
+                             LevelQtyW'(reduce_hidden);
     end else begin
-      unlink_level.count   = op6.level.count - 16'd1;
-      unlink_level.visible = op6.level.visible - 48'(op6.row.visible);
-      unlink_level.hidden  = op6.level.hidden - 48'(op6.row.hidden);
+      unlink_level.count   = op6.level.count - LevelCountW'(1);
+      unlink_level.visible = op6.level.visible - LevelQtyW'(op6.row.visible);
+      unlink_level.hidden  = op6.level.hidden - LevelQtyW'(op6.row.hidden);
       if (unlink_is_head) begin
         unlink_level.head = unlink_next;
       end
@@ -157,15 +159,15 @@ module crl_match_write #(
     place_level = op6.level;
     if (op6.exists) begin
       place_level.tail    = agg_slot6;
-      place_level.count   = op6.level.count + 16'd1;
-      place_level.visible = op6.level.visible + 48'(place_visible);
-      place_level.hidden  = op6.level.hidden + 48'(place_hidden);
+      place_level.count   = op6.level.count + LevelCountW'(1);
+      place_level.visible = op6.level.visible + LevelQtyW'(place_visible);
+      place_level.hidden  = op6.level.hidden + LevelQtyW'(place_hidden);
     end else begin
       place_level.head    = agg_slot6;
       place_level.tail    = agg_slot6;
-      place_level.count   = 16'd1;
-      place_level.visible = 48'(place_visible);
-      place_level.hidden  = 48'(place_hidden);
+      place_level.count   = LevelCountW'(1);
+      place_level.visible = LevelQtyW'(place_visible);
+      place_level.hidden  = LevelQtyW'(place_hidden);
     end
 
     place_row            = '0;
@@ -186,36 +188,46 @@ module crl_match_write #(
   end
 
   // Pre-scan sums
-  logic            scan_by_order;
-  logic            scan_level_end;
-  logic [QtyW-1:0] scan_pending;
-  logic [    49:0] scan_total;
-  logic [QtyW-1:0] scan_sum;
-  logic [QtyW-1:0] scan_count;
+  logic                 scan_by_order;
+  logic                 scan_level_end;
+  logic [LevelQtyW-1:0] scan_hidden;
+  logic [     QtyW-1:0] scan_pending;
+  logic [LevelQtyW-1:0] scan_total;
+  logic [     QtyW-1:0] scan_sum;
+  logic [     QtyW-1:0] scan_count;
 
   if (Cfg.EnStp) begin : gen_scan_by_order
     assign scan_by_order = (op6.agg.stp_mode != StpNone) && (op6.agg.stp_group != '0);
   end else begin : gen_scan_by_level
     assign scan_by_order = 1'b0;
   end
-  assign scan_count     = op6.at_head ? 32'(op6.level.count) : prog6.count;
+  assign scan_count = op6.at_head ? 32'(op6.level.count) : prog6.count;
   assign scan_level_end = scan_count == 32'd1;
-  assign scan_pending   = (op6.at_head ? '0 : prog6.filled) + (op6.own ? '0 : op6.row.hidden);
+
+  // The hidden quantity held back to the end of a level saturates at the
+  // needed quantity, as the sum does, because the context keeps both in QtyW
+  // bits. The count against the needed quantity stays exact.
+  assign scan_hidden = LevelQtyW'(op6.at_head ? '0 : prog6.filled) +
+                       LevelQtyW'(op6.own ? '0 : op6.row.hidden);
+  assign scan_pending = (scan_hidden >= LevelQtyW'(op6.agg.needed)) ? op6.agg.needed :
+                        scan_hidden[QtyW-1:0];
 
   always_comb begin
-    scan_total = 50'(prog6.scan_sum);
+    scan_total = LevelQtyW'(prog6.scan_sum);
     if (!scan_by_order) begin
-      scan_total = scan_total + 50'(op6.level.visible) + 50'(op6.level.hidden);
+      scan_total = scan_total + op6.level.visible + op6.level.hidden;
     end else if (op6.agg.stp_mode == StpCancelResting) begin
       if (!op6.own) begin
-        scan_total = scan_total + 50'(op6.row.visible) + 50'(op6.row.hidden);
+        scan_total = scan_total + LevelQtyW'(op6.row.visible) + LevelQtyW'(op6.row.hidden);
       end
     end else if (!op6.own) begin
-      scan_total = scan_total + 50'(op6.row.visible) + (scan_level_end ? 50'(scan_pending) : 50'd0);
+      scan_total = scan_total + LevelQtyW'(op6.row.visible) +
+                   (scan_level_end ? LevelQtyW'(scan_pending) : '0);
     end
   end
 
-  assign scan_sum = (scan_total >= 50'(op6.agg.needed)) ? op6.agg.needed : scan_total[QtyW-1:0];
+  assign scan_sum = (scan_total >= LevelQtyW'(op6.agg.needed)) ? op6.agg.needed :
+                    scan_total[QtyW-1:0];
 
   // Which writes the op makes
   logic order_write6;
@@ -507,7 +519,7 @@ module crl_match_write #(
     // Link writes at c7
     unique case (op6.kind)
       OpFill: begin
-        if (fill_refill && op6.level.count != 16'd1) begin
+        if (fill_refill && op6.level.count != LevelCountW'(1)) begin
           op_o.next_we   = 1'b1;
           op_o.next_addr = link_tail6;
           op_o.next_data = op6.slot;
