@@ -550,7 +550,9 @@ package crl_pkg;
   } crl_book_msg_t;
 
   // Running state of the crossed-range scan: the totals pass sums the bids
-  // of the range into buy_above, the evaluation pass walks ticks upward
+  // of the range into buy_above, the evaluation pass walks ticks upward.
+  // Once the uncross volume is known, buy_above and sell_below hold what the
+  // buy sweep and the sell sweep have still to fill.
   typedef struct packed {
     logic                 started;
     logic [TickW-1:0]     cursor;

@@ -851,7 +851,13 @@ module crl_match #(
   logic            [SlotW-1:0] aux_order_addr;
   crl_order_t                  aux_order_wdata;
   logic                        aux_next_req;
+  logic                        aux_next_we;
   logic            [SlotW-1:0] aux_next_addr;
+  logic            [SlotW-1:0] aux_next_wdata;
+  logic                        aux_prev_req;
+  logic                        aux_prev_we;
+  logic            [SlotW-1:0] aux_prev_addr;
+  logic            [SlotW-1:0] aux_prev_wdata;
   logic                        aux_level_req;
   logic                        aux_level_we;
   logic            [  InstW:0] aux_level_row;
@@ -909,8 +915,14 @@ module crl_match #(
         .order_wdata_o       (aux_order_wdata),
         .order_rdata_i       (order_rdata_i),
         .next_req_o          (aux_next_req),
+        .next_we_o           (aux_next_we),
         .next_addr_o         (aux_next_addr),
+        .next_wdata_o        (aux_next_wdata),
         .next_rdata_i        (next_rdata_i),
+        .prev_req_o          (aux_prev_req),
+        .prev_we_o           (aux_prev_we),
+        .prev_addr_o         (aux_prev_addr),
+        .prev_wdata_o        (aux_prev_wdata),
         .level_req_o         (aux_level_req),
         .level_we_o          (aux_level_we),
         .level_row_o         (aux_level_row),
@@ -960,7 +972,13 @@ module crl_match #(
     assign aux_order_addr = '0;
     assign aux_order_wdata = '0;
     assign aux_next_req = 1'b0;
+    assign aux_next_we = 1'b0;
     assign aux_next_addr = '0;
+    assign aux_next_wdata = '0;
+    assign aux_prev_req = 1'b0;
+    assign aux_prev_we = 1'b0;
+    assign aux_prev_addr = '0;
+    assign aux_prev_wdata = '0;
     assign aux_level_req = 1'b0;
     assign aux_level_we = 1'b0;
     assign aux_level_row = '0;
@@ -1003,13 +1021,13 @@ module crl_match #(
     order_wdata_o       = auction_active_q ? aux_order_wdata : pipe_order_wdata;
 
     next_req_o          = pipe_next_req | aux_next_req;
-    next_we_o           = auction_active_q ? 1'b0 : pipe_next_we;
+    next_we_o           = auction_active_q ? aux_next_we : pipe_next_we;
     next_addr_o         = auction_active_q ? aux_next_addr : pipe_next_addr;
-    next_wdata_o        = op7.next_data;
-    prev_req_o          = pipe_prev_req;
-    prev_we_o           = pipe_prev_we;
-    prev_addr_o         = pipe_prev_addr;
-    prev_wdata_o        = op7.prev_data;
+    next_wdata_o        = auction_active_q ? aux_next_wdata : op7.next_data;
+    prev_req_o          = pipe_prev_req | aux_prev_req;
+    prev_we_o           = auction_active_q ? aux_prev_we : pipe_prev_we;
+    prev_addr_o         = auction_active_q ? aux_prev_addr : pipe_prev_addr;
+    prev_wdata_o        = auction_active_q ? aux_prev_wdata : op7.prev_data;
 
     level_req_o         = pipe_level_req | aux_level_req;
     level_we_o          = auction_active_q ? aux_level_we : pipe_level_we;

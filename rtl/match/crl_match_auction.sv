@@ -36,8 +36,14 @@ module crl_match_auction #(
     output crl_pkg::crl_order_t                      order_wdata_o,
     input  crl_pkg::crl_order_t                      order_rdata_i,
     output logic                                     next_req_o,
+    output logic                                     next_we_o,
     output logic                [crl_pkg::SlotW-1:0] next_addr_o,
+    output logic                [crl_pkg::SlotW-1:0] next_wdata_o,
     input  logic                [crl_pkg::SlotW-1:0] next_rdata_i,
+    output logic                                     prev_req_o,
+    output logic                                     prev_we_o,
+    output logic                [crl_pkg::SlotW-1:0] prev_addr_o,
+    output logic                [crl_pkg::SlotW-1:0] prev_wdata_o,
 
     output logic                                     level_req_o,
     output logic                                     level_we_o,
@@ -127,8 +133,6 @@ module crl_match_auction #(
     StAucFill2,
     StAucFill3,
     StAucFill4,
-    StAucFill5,
-    StAucFill6,
     StAucFinal,
     StNext
   } state_e;
@@ -174,10 +178,6 @@ module crl_match_auction #(
     return (side == SideBuy) ? ~upto : (upto >> 1) & ~tick_bit(tick);
   endfunction
 
-  function automatic logic [QtyW-1:0] min_qty(input logic [QtyW-1:0] a, input logic [QtyW-1:0] b);
-    return (a < b) ? a : b;
-  endfunction
-
   // --------------------------------------------------------------------------
   // Auction scan, uncross price and uncross fills
   // --------------------------------------------------------------------------
@@ -201,21 +201,14 @@ module crl_match_auction #(
   logic       [        PriceW:0]             div_step_q;
   logic       [TickSizeBits-1:0]             div_quot_q;
   logic       [DivCountBits-1:0]             div_count_q;
-  crl_level_t                                buy_level_q;
-  crl_level_t                                sell_level_q;
-  crl_order_t                                buy_order_q;
-  crl_order_t                                sell_order_q;
-  logic       [       SlotW-1:0]             buy_slot_q;
-  logic       [       SlotW-1:0]             sell_slot_q;
-  logic       [       SlotW-1:0]             buy_next_q;
-  logic       [       SlotW-1:0]             sell_next_q;
-  logic       [        QtyW-1:0]             buy_leaves_q;
-  logic       [        QtyW-1:0]             sell_leaves_q;
-  logic       [        QtyW-1:0]             auction_qty_q;
+  crl_level_t                                fill_level_q;
+  crl_order_t                                fill_order_q;
+  logic       [       SlotW-1:0]             fill_slot_q;
+  logic       [       SlotW-1:0]             fill_next_q;
+  logic       [        QtyW-1:0]             fill_qty_q;
 
   logic                                      auction_totals;
   logic                                      auction_crossed;
-  logic                                      uncross_open;
   bits_t                                     scan_bits;
   logic                                      scan_first;
   logic       [       TickW-1:0]             scan_cursor;
@@ -223,14 +216,16 @@ module crl_match_auction #(
   logic                                      scan_in_range;
   logic       [       TickW-1:0]             uncross_tick;
   logic       [      PriceW-1:0]             uncross_price;
+  logic       [            63:0]             uncross_volume;
+  logic       [            63:0]             uncross_imbalance;
   logic       [   LevelQtyW-1:0]             level_leaves;
   logic       [        PriceW:0]             div_step_init;
 
   assign auction_totals = ctx_q.phase == PhAucTotals;
   assign auction_crossed = bid_found_q && ask_found_q && ask_tick_q <= bid_tick_q;
   assign uncross_tick = ctx_q.auction.best_tick;
-  assign uncross_open = bid_found_q && ask_found_q && bid_tick_q >= uncross_tick &&
-                        ask_tick_q <= uncross_tick && ctx_q.auction.best_volume != '0;
+  assign uncross_volume = 64'(ctx_q.auction.best_volume);
+  assign uncross_imbalance = 64'(ctx_q.auction.best_imbalance);
 
   // The totals pass walks the bids of the crossed range, the evaluation pass
   // the occupied ticks of both sides, each upward from the best ask.
@@ -262,60 +257,62 @@ module crl_match_auction #(
     end
   end
 
-  // Uncross fill between the best bid head and the best ask head, visible
-  // quantity first and then the reserve, with no refill
-  logic       [QtyW-1:0] volume_left;
-  logic                  buy_first;
-  logic                  buy_within;
-  logic                  sell_within;
-  logic       [QtyW-1:0] buy_from_visible;
-  logic       [QtyW-1:0] sell_from_visible;
-  logic                  buy_done;
-  logic                  sell_done;
-  crl_order_t            buy_row;
-  crl_order_t            sell_row;
-  crl_level_t            buy_level;
-  crl_level_t            sell_level;
-
-  // The three compares run side by side to keep one compare per stage
-  assign buy_first = buy_leaves_q <= sell_leaves_q;
-  assign buy_within = LevelQtyW'(buy_leaves_q) <= ctx_q.auction.best_volume;
-  assign sell_within = LevelQtyW'(sell_leaves_q) <= ctx_q.auction.best_volume;
-  assign volume_left = (buy_first && buy_within) ? buy_leaves_q :
-                       (!buy_first && sell_within) ? sell_leaves_q :
-                       ctx_q.auction.best_volume[QtyW-1:0];
-  assign buy_from_visible = min_qty(buy_order_q.visible, auction_qty_q);
-  assign sell_from_visible = min_qty(sell_order_q.visible, auction_qty_q);
-  assign buy_done = buy_leaves_q == auction_qty_q;
-  assign sell_done = sell_leaves_q == auction_qty_q;
+  // Uncross sweeps: the buys down from the best bid, then the sells up from
+  // the best ask, one resting order per op
+  crl_side_e                  sweep_side;
+  logic       [LevelQtyW-1:0] sweep_left;
+  logic                       sweep_open;
+  logic       [    TickW-1:0] sweep_tick;
+  bits_t                      sweep_bits;
+  logic       [     QtyW-1:0] fill_qty;
+  crl_order_t                 fill_row;
+  crl_level_t                 fill_level;
+  logic                       fill_refill;
+  logic                       fill_done;
+  logic                       fill_empty;
+  logic       [     QtyW-1:0] fill_leaves;
+  logic       [     QtyW-1:0] fill_remaining;
+  logic       [     QtyW-1:0] fill_quantity;
 
   always_comb begin
-    buy_row           = buy_order_q;
-    buy_row.visible   = buy_order_q.visible - buy_from_visible;
-    buy_row.hidden    = buy_order_q.hidden - (auction_qty_q - buy_from_visible);
-    buy_row.in_use    = !buy_done;
-
-    sell_row          = sell_order_q;
-    sell_row.visible  = sell_order_q.visible - sell_from_visible;
-    sell_row.hidden   = sell_order_q.hidden - (auction_qty_q - sell_from_visible);
-    sell_row.in_use   = !sell_done;
-
-    buy_level         = buy_level_q;
-    buy_level.visible = buy_level_q.visible - LevelQtyW'(buy_from_visible);
-    buy_level.hidden  = buy_level_q.hidden - LevelQtyW'(auction_qty_q - buy_from_visible);
-    if (buy_done) begin
-      buy_level.count = buy_level_q.count - LevelCountW'(1);
-      buy_level.head  = buy_next_q;
-    end
-
-    sell_level         = sell_level_q;
-    sell_level.visible = sell_level_q.visible - LevelQtyW'(sell_from_visible);
-    sell_level.hidden  = sell_level_q.hidden - LevelQtyW'(auction_qty_q - sell_from_visible);
-    if (sell_done) begin
-      sell_level.count = sell_level_q.count - LevelCountW'(1);
-      sell_level.head  = sell_next_q;
+    if (ctx_q.auction.buy_above != '0) begin
+      sweep_side = SideBuy;
+      sweep_left = ctx_q.auction.buy_above;
+      sweep_tick = bid_tick_q;
+      sweep_bits = own_bits_q;
+      sweep_open = bid_found_q && bid_tick_q >= uncross_tick;
+    end else begin
+      sweep_side = SideSell;
+      sweep_left = ctx_q.auction.sell_below;
+      sweep_tick = ask_tick_q;
+      sweep_bits = opp_bits_q;
+      sweep_open = ask_found_q && ask_tick_q <= uncross_tick && sweep_left != '0;
     end
   end
+
+  assign fill_qty = (sweep_left < LevelQtyW'(fill_order_q.visible)) ? QtyW'(sweep_left) :
+                    fill_order_q.visible;
+
+  // The fill never exceeds what the sweep has left, so the fill quantity
+  // stands in for the remaining quantity of a continuous aggressor.
+  crl_match_fill #(
+      .Cfg(Cfg)
+  ) u_fill (
+      .remaining_i   (fill_qty_q),
+      .resting_i     (fill_order_q),
+      .level_i       (fill_level_q),
+      .next_i        (fill_next_q),
+      .fill_qty_i    (fill_qty_q),
+      .action_i      (crl_match_pkg::ActFill),
+      .row_o         (fill_row),
+      .level_o       (fill_level),
+      .refill_o      (fill_refill),
+      .resting_done_o(fill_done),
+      .level_empty_o (fill_empty),
+      .remaining_o   (fill_remaining),
+      .quantity_o    (fill_quantity),
+      .leaves_o      (fill_leaves)
+  );
 
   // --------------------------------------------------------------------------
   // Sequencing, RAM requests and results
@@ -345,15 +342,21 @@ module crl_match_auction #(
     top_write_o            = 1'b0;
     order_req_o            = 1'b0;
     order_we_o             = 1'b0;
-    order_addr_o           = buy_slot_q;
-    order_wdata_o          = buy_row;
+    order_addr_o           = fill_slot_q;
+    order_wdata_o          = fill_row;
     next_req_o             = 1'b0;
-    next_addr_o            = buy_slot_q;
+    next_we_o              = 1'b0;
+    next_addr_o            = fill_slot_q;
+    next_wdata_o           = fill_slot_q;
+    prev_req_o             = 1'b0;
+    prev_we_o              = 1'b0;
+    prev_addr_o            = fill_slot_q;
+    prev_wdata_o           = fill_level_q.tail;
     level_req_o            = 1'b0;
     level_we_o             = 1'b0;
     level_row_o            = {msg_q.instrument, SideBuy};
     level_tick_o           = bid_tick_q;
-    level_wdata_o          = buy_level;
+    level_wdata_o          = fill_level;
     bitmap_read_o          = 1'b0;
     bitmap_read_row_o      = {msg_q.instrument, SideBuy};
     bitmap_write_o         = 1'b0;
@@ -425,7 +428,7 @@ module crl_match_auction #(
         top_write_o         = 1'b1;
         result_d.flags.last = 1'b1;
         unique case (ctx_q.phase)
-          PhAucFill: state_d = uncross_open ? StAucFill0 : StAucFinal;
+          PhAucFill: state_d = sweep_open ? StAucFill0 : StAucFinal;
           PhAucTotals, PhAucEval: state_d = StAucQuery;
           default: begin
             if (auction_crossed) begin
@@ -610,36 +613,34 @@ module crl_match_auction #(
       end
 
       StAucPriceDone: begin
-        result_load       = 1'b1;
-        result_d.price    = uncross_price;
-        result_d.quantity = ctx_q.auction.best_volume[QtyW-1:0];
-        result_d.leaves   = ctx_q.auction.best_imbalance[QtyW-1:0];
-        result_d.display  = ctx_q.auction.best_imbalance[QtyW-1:0];
-        boundary          = 1'b1;
+        result_load            = 1'b1;
+        result_d.price         = uncross_price;
+        result_d.quantity      = uncross_volume[31:0];
+        result_d.order_id      = uncross_volume[63:32];
+        result_d.leaves        = uncross_imbalance[31:0];
+        result_d.contra_leaves = uncross_imbalance[63:32];
+        boundary               = 1'b1;
         if (msg_q.kind == BkIndicative) begin
           result_d.kind       = ResIndicative;
           result_d.flags.last = 1'b1;
         end else begin
-          result_d.kind = ResStep;
+          result_d.kind = ResUncross;
           boundary_op   = OpAuction;
         end
       end
 
       // ----------------------------------------------------------------------
-      // Uncross fill between the best bid and best ask heads
+      // Uncross fill of the head order at the best tick of the sweep side
       // ----------------------------------------------------------------------
 
       StAucFill0: begin
         level_req_o  = 1'b1;
-        level_row_o  = {msg_q.instrument, SideBuy};
-        level_tick_o = bid_tick_q;
+        level_row_o  = {msg_q.instrument, sweep_side};
+        level_tick_o = sweep_tick;
         state_d      = StAucFill1;
       end
 
       StAucFill1: begin
-        level_req_o  = 1'b1;
-        level_row_o  = {msg_q.instrument, SideSell};
-        level_tick_o = ask_tick_q;
         order_req_o  = 1'b1;
         order_addr_o = level_rdata_i.head;
         next_req_o   = 1'b1;
@@ -648,11 +649,7 @@ module crl_match_auction #(
       end
 
       StAucFill2: begin
-        order_req_o  = 1'b1;
-        order_addr_o = level_rdata_i.head;
-        next_req_o   = 1'b1;
-        next_addr_o  = level_rdata_i.head;
-        state_d      = StAucFill3;
+        state_d = StAucFill3;
       end
 
       StAucFill3: begin
@@ -660,61 +657,44 @@ module crl_match_auction #(
       end
 
       StAucFill4: begin
-        state_d = StAucFill5;
-      end
-
-      StAucFill5: begin
-        order_req_o   = 1'b1;
-        order_we_o    = 1'b1;
-        order_addr_o  = buy_slot_q;
-        order_wdata_o = buy_row;
-        if (buy_done && buy_level_q.count == LevelCountW'(1)) begin
+        order_req_o = 1'b1;
+        order_we_o  = 1'b1;
+        if (fill_empty) begin
           bitmap_write_o      = 1'b1;
-          bitmap_write_row_o  = {msg_q.instrument, SideBuy};
-          bitmap_write_data_o = own_bits_q & ~tick_bit(bid_tick_q);
+          bitmap_write_row_o  = {msg_q.instrument, sweep_side};
+          bitmap_write_data_o = sweep_bits & ~tick_bit(sweep_tick);
         end else begin
-          level_req_o   = 1'b1;
-          level_we_o    = 1'b1;
-          level_row_o   = {msg_q.instrument, SideBuy};
-          level_tick_o  = bid_tick_q;
-          level_wdata_o = buy_level;
-        end
-        state_d = StAucFill6;
-      end
-
-      StAucFill6: begin
-        order_req_o   = 1'b1;
-        order_we_o    = 1'b1;
-        order_addr_o  = sell_slot_q;
-        order_wdata_o = sell_row;
-        if (sell_done && sell_level_q.count == LevelCountW'(1)) begin
-          bitmap_write_o      = 1'b1;
-          bitmap_write_row_o  = {msg_q.instrument, SideSell};
-          bitmap_write_data_o = opp_bits_q & ~tick_bit(ask_tick_q);
-        end else begin
-          level_req_o   = 1'b1;
-          level_we_o    = 1'b1;
-          level_row_o   = {msg_q.instrument, SideSell};
-          level_tick_o  = ask_tick_q;
-          level_wdata_o = sell_level;
+          level_req_o  = 1'b1;
+          level_we_o   = 1'b1;
+          level_row_o  = {msg_q.instrument, sweep_side};
+          level_tick_o = sweep_tick;
         end
 
-        result_load             = 1'b1;
-        result_d.kind           = ResAuctionFill;
-        result_d.order_id       = {buy_order_q.generation[GenBits-1:0], IdSlotBits'(buy_slot_q)};
-        result_d.order_session  = buy_order_q.session;
-        result_d.contra_id      = {sell_order_q.generation[GenBits-1:0], IdSlotBits'(sell_slot_q)};
-        result_d.contra_session = sell_order_q.session;
-        result_d.price          = ctx_q.scan_sum;
-        result_d.quantity       = auction_qty_q;
-        result_d.leaves         = buy_leaves_q - auction_qty_q;
-        result_d.contra_leaves  = sell_leaves_q - auction_qty_q;
-        result_d.display        = buy_row.visible;
-        result_d.flags.side     = SideBuy;
-        result_d.pool_op        = buy_done ? PoolUnlinkFree : PoolNone;
-        result_d.free_contra    = sell_done;
-        boundary                = 1'b1;
-        boundary_op             = OpAuction;
+        // A refilled iceberg moves behind the tail of its level
+        if (fill_refill && fill_level_q.count != LevelCountW'(1)) begin
+          next_req_o   = 1'b1;
+          next_we_o    = 1'b1;
+          next_addr_o  = fill_level_q.tail;
+          next_wdata_o = fill_slot_q;
+          prev_req_o   = 1'b1;
+          prev_we_o    = 1'b1;
+          prev_addr_o  = fill_slot_q;
+          prev_wdata_o = fill_level_q.tail;
+        end
+
+        result_load            = 1'b1;
+        result_d.kind          = ResAuctionFill;
+        result_d.order_id      = {fill_order_q.generation[GenBits-1:0], IdSlotBits'(fill_slot_q)};
+        result_d.order_session = fill_order_q.session;
+        result_d.price         = ctx_q.scan_sum;
+        result_d.quantity      = fill_qty_q;
+        result_d.leaves        = fill_leaves;
+        result_d.display       = fill_row.visible;
+        result_d.flags.side    = sweep_side;
+        result_d.flags.refill  = fill_refill;
+        result_d.pool_op       = fill_done ? PoolUnlinkFree : PoolNone;
+        boundary               = 1'b1;
+        boundary_op            = OpAuction;
       end
 
       StAucFinal: begin
@@ -886,13 +866,19 @@ module crl_match_auction #(
 
         StAucPriceDone: begin
           if (msg_q.kind == BkState) begin
-            ctx_q.phase    <= PhAucFill;
-            ctx_q.scan_sum <= uncross_price;
+            ctx_q.phase              <= PhAucFill;
+            ctx_q.scan_sum           <= uncross_price;
+            ctx_q.auction.buy_above  <= ctx_q.auction.best_volume;
+            ctx_q.auction.sell_below <= ctx_q.auction.best_volume;
           end
         end
 
-        StAucFill6: begin
-          ctx_q.auction.best_volume <= ctx_q.auction.best_volume - LevelQtyW'(auction_qty_q);
+        StAucFill4: begin
+          if (sweep_side == SideBuy) begin
+            ctx_q.auction.buy_above <= sweep_left - LevelQtyW'(fill_qty_q);
+          end else begin
+            ctx_q.auction.sell_below <= sweep_left - LevelQtyW'(fill_qty_q);
+          end
         end
 
         default: ;
@@ -992,26 +978,17 @@ module crl_match_auction #(
       end
 
       StAucFill1: begin
-        buy_level_q <= level_rdata_i;
-        buy_slot_q  <= level_rdata_i.head;
+        fill_level_q <= level_rdata_i;
+        fill_slot_q  <= level_rdata_i.head;
       end
 
       StAucFill2: begin
-        sell_level_q <= level_rdata_i;
-        sell_slot_q  <= level_rdata_i.head;
-        buy_order_q  <= order_rdata_i;
-        buy_leaves_q <= order_rdata_i.visible + order_rdata_i.hidden;
-        buy_next_q   <= next_rdata_i;
+        fill_order_q <= order_rdata_i;
+        fill_next_q  <= next_rdata_i;
       end
 
       StAucFill3: begin
-        sell_order_q  <= order_rdata_i;
-        sell_leaves_q <= order_rdata_i.visible + order_rdata_i.hidden;
-        sell_next_q   <= next_rdata_i;
-      end
-
-      StAucFill4: begin
-        auction_qty_q <= volume_left;
+        fill_qty_q <= fill_qty;
       end
 
       default: ;
@@ -1045,7 +1022,7 @@ module crl_match_auction #(
   assign auction_sell_qty_o = scan_sell_q;
 
   logic unused_message;
-  assign unused_message = ^msg_q;
+  assign unused_message = ^{msg_q, fill_remaining, fill_quantity};
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -1087,7 +1064,18 @@ module crl_match_auction #(
 
   a_uncross_fill_nonzero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == StAucFill5 |-> auction_qty_q != '0);
+      state_q == StAucFill4 |-> fill_qty_q != '0);
+
+  a_uncross_fill_resting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == StAucFill3 |-> fill_order_q.in_use && fill_order_q.side == sweep_side &&
+                                fill_order_q.visible != '0);
+
+  // The volume lies within the crossed range on both sides, so a sweep with
+  // quantity left always finds a head order at or beyond the uncross tick.
+  a_uncross_sweep_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == StAucDecide && ctx_q.phase == PhAucFill && sweep_left != '0 |-> sweep_open);
 `endif
 
 endmodule
