@@ -477,12 +477,22 @@ finds the instrument in call at c2 and hands the message over. The engine
 starts when the pipeline has drained and holds every slot until the
 message finishes or parks, so auction ops do not follow the op rules. A
 scan op drives the evaluator with two ticks and takes about 19 cycles, an
-uncross fill about 14, and a price in a gap about 32, through a 16-step
-serial divider. Auction fills pair the head of the best bid with the head
-of the best ask at the uncross price. An iceberg takes part with its
-visible quantity first and then its hidden quantity, it is not refilled,
-and its queue position does not change during the uncross. The engine
-writes the book top row at every op start from the best ticks it has read.
+uncross fill about 12, and a price in a gap about 32, through a 16-step
+serial divider. The scan ends with ``ResUncross``, and the volume is then
+executed in two sweeps at the uncross price, first down the buy side from
+the best bid and then up the sell side from the best ask. Once the volume
+is known, ``buy_above`` and ``sell_below`` of the auction context hold what
+each sweep has left to fill. A fill op takes the head order of the best
+level on its side for the smaller of its visible quantity and that
+remainder, through the same fill arithmetic as a continuous fill
+(``crl_match_fill``). An iceberg whose visible quantity is used up is
+therefore refilled and moved to the tail of its level in the same op. The
+engine writes the book top row at every op start from the best ticks it
+has read.
+
+Level totals reach the evaluator as 48-bit values, which only the large
+corner can exceed (more than 65,536 orders of the largest quantity on one
+level). An assertion in ``crl_match_auction`` flags that case.
 
 4.6 Reorder Buffer and Outputs
 ------------------------------
