@@ -133,6 +133,7 @@ module crl_match_auction #(
     StAucFill2,
     StAucFill3,
     StAucFill4,
+    StAucNoCross,
     StAucFinal,
     StNext
   } state_e;
@@ -438,7 +439,7 @@ module crl_match_auction #(
               result_d.kind = ResIndicative;
               boundary      = 1'b1;
             end else begin
-              state_d = StAucFinal;
+              state_d = StAucNoCross;
             end
           end
         endcase
@@ -542,7 +543,7 @@ module crl_match_auction #(
             result_d.kind = ResIndicative;
             boundary      = 1'b1;
           end else begin
-            state_d = StAucFinal;
+            state_d = StAucNoCross;
           end
         end else if (dyn_q.ref_valid && dyn_q.ref_tick == uncross_tick) begin
           state_d = StAucPriceDone;
@@ -690,17 +691,26 @@ module crl_match_auction #(
         result_d.quantity      = fill_qty_q;
         result_d.leaves        = fill_leaves;
         result_d.display       = fill_row.visible;
-        result_d.flags.side    = sweep_side;
-        result_d.flags.refill  = fill_refill;
+        result_d.flags.side        = sweep_side;
+        result_d.flags.refill      = fill_refill;
+        result_d.flags.was_resting = 1'b1;
         result_d.pool_op       = fill_done ? PoolUnlinkFree : PoolNone;
         boundary               = 1'b1;
         boundary_op            = OpAuction;
       end
 
+      // A book that does not cross still gets an all-zero uncross record
+      StAucNoCross: begin
+        result_load   = 1'b1;
+        result_d.kind = ResUncross;
+        boundary      = 1'b1;
+        boundary_op   = OpAuction;
+      end
+
       StAucFinal: begin
         dyn_write_o            = 1'b1;
         dyn_write_data_o.state = msg_q.state;
-        if (ctx_q.phase == PhAucFill) begin
+        if (ctx_q.phase == PhAucFill && ctx_q.auction.best_volume != '0) begin
           dyn_write_data_o.book_changed = 1'b1;
           dyn_write_data_o.last_price   = ctx_q.scan_sum;
         end
@@ -862,6 +872,13 @@ module crl_match_auction #(
 
         StAucDivide: begin
           div_count_q <= div_count_q + 1'b1;
+        end
+
+        StAucNoCross: begin
+          ctx_q.phase                <= PhAucFill;
+          ctx_q.auction.buy_above    <= '0;
+          ctx_q.auction.sell_below   <= '0;
+          ctx_q.auction.best_volume  <= '0;
         end
 
         StAucPriceDone: begin
