@@ -15,8 +15,10 @@ fixed.
 The top-level testbench (``dv/top/tb_top.sv`` with ``tb_top_pkg.sv``) is
 built from the shared components in ``dv/common`` listed below. It runs at
 the small build (``tb_top_small.f``), the default build
-(``tb_top_default.f``), the large corner (``tb_top_large.f``) and the lean
-build (``tb_top_lean.f``).
+(``tb_top_default.f``), the large corner (``tb_top_large.f``), the lean
+build (``tb_top_lean.f``) and the two minimum-range builds
+(``tb_top_min.f`` and ``tb_top_min2.f``, one instrument with one or two
+messages in flight).
 
 =========================  ==========================  ==========================================
 Component                  File                        Function
@@ -229,6 +231,10 @@ List                   Content
 ``back.list``          formatter and control
 ``top.list``           top-level tests at the small build and a subset at the default
                        build, with the target measurements
+``core.list``          directed uncross and wide-level tests at the small and default
+                       builds, replay on a third seed
+``min.list``           random traffic, the error test and pool exhaustion at the two
+                       minimum-range builds
 ``signoff.list``       the four formal properties as concurrent assertions
 =====================  ==================================================================
 
@@ -281,23 +287,7 @@ named in the design review table.
 -----------------------
 
 The tests in ``dv/tests/known_failing.txt`` are run and reported but do not
-fail CI. They are listed below.
-
-==============================  ==========================================================
-Test                            Reason
-==============================  ==========================================================
-top_throughput_8inst            4.02 cycles per message against 4, because random sessions
-                                on two ports merge so that some messages on one instrument
-                                are released next to each other
-top_throughput_8inst_default    as above, 4.03 at the default build
-top_throughput_8inst_large      as above, 4.03 at the large corner
-top_errors_large                about 450 s of CPU, past the 600 s wall limit of a run on
-                                a loaded machine
-top_replay                      seed 1: an uncross fill leaves an iceberg resting with no
-                                visible quantity and hidden quantity left, which the feed
-                                cannot show
-top_replay_outputs              as above
-==============================  ==========================================================
+fail CI. The list is empty in this release.
 
 7 Mutants
 =========
@@ -461,10 +451,10 @@ should print a closing line prints none.
 ==============  ==========================================================  ===================
 Target          Check                                                       Counted as
 ==============  ==========================================================  ===================
-``lint``        Verilator ``-Wall`` and slang on the four named builds and  one check
+``lint``        Verilator ``-Wall`` and slang on the six named builds and   one check
                 the common cells, each waiver with its reason
 ``test``        every test of ``dv/tests/*.list`` (section 9.2)             one per seed
-``elab``        Yosys ``read_slang`` on the four named builds and the       one check
+``elab``        Yosys ``read_slang`` on the six named builds and the        one check
                 common cells, failing on a latch, a combinational loop,
                 or an undriven or multiply driven net
 ``formal``      the SymbiYosys proofs of section 3                          one per proof file
