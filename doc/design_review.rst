@@ -318,3 +318,138 @@ the terms of section 1.
        three stopping modes.
      - book_fok_hidden_behind_own, top_review_rules
      - covered, passes
+
+3 Full-Size Timing and Feed
+===========================
+
+The first full-size synthesis showed that one-cycle reads of the large
+arrays cannot hold at the default build, and the first top-level throughput
+runs showed that a four-beat feed event per op leaves the feed no headroom.
+The plan was changed to two-cycle op arrays, bypass by address, auction
+steps and uncross fills as pipeline ops, three-beat feed events and totals
+that cannot wrap. Rows T1 and T2 come from those runs and rows T3 to T6
+from a reviewer who had only the requirements and the changed plan. Rows T7
+to T11 come from a second reviewer who had only the requirements, the plan
+and the redrawn reservation table of the Corella-ME Architecture, section
+4.5, and worked cases through it before its RTL was written. Statuses use
+the terms of section 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 36 8 31 14 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - T1
+     - At the default build the level entries and order data fill several
+       hundred macros. A level read returned the head slot, which addressed
+       the order data in the next cycle across two macro fields in one
+       1,876 ps cycle, and synthesis showed one address net driving 512
+       macros.
+     - serious
+     - The RAM wrappers take a read latency of one or two cycles, and the
+       op arrays are read with two. The reservation table is redrawn with
+       bypasses by address.
+     - T1_TESTS
+     - T1_STATUS
+   * - T2
+     - Eight instruments with random sessions on two ports: every op emitted
+       a four-beat feed event, so the feed ran at the book's rate and each
+       bubble was lost for good, 4.02 to 4.03 cycles per message.
+     - serious
+     - Order, cancel, modify, fill and mass cancel events take three beats
+       with a 32-bit time offset and a time event per channel when the upper
+       half changes. An execute names the order and not its price.
+     - top_throughput_8inst, top_throughput_8inst_default,
+       top_throughput_8inst_large, report_random
+     - covered, passes
+   * - T3
+     - Buys of 100 at 101 and 10 at 99, sells of 100 at 99 and 10 at 101,
+       reference 95: a scan of occupied levels found 99 and 101 tied and took
+       99, where the empty tick 100 has no imbalance.
+     - serious
+     - Each gap between occupied levels is a candidate, and within a winning
+       gap the tick nearest the reference price is taken.
+     - top_uncross_empty_tick, top_uncross_empty_tick_default,
+       auction_gap_price
+     - covered, passes
+   * - T4
+     - Two buys of 2,200,000,000 at one tick wrapped a 32-bit level total,
+       and the uncross left the book crossed. At the large corner a 48-bit
+       total and a 16-bit count can also wrap.
+     - serious
+     - Level counts have SlotW plus one bits, level totals, pre-scan and
+       auction sums QtyW plus SlotW plus one bits, and the volume of the
+       uncross records is 64 bits.
+     - top_level_over_2e32, top_level_over_2e32_default, book_wide_level
+     - covered, passes
+   * - T5
+     - The interface table gave the feed four-beat events while the budget
+       needed three.
+     - medium
+     - The Corella-ME Interface, section 7.2, gives three-beat events, and
+       rare events take two or four.
+     - report_random, top_throughput_8inst
+     - covered, passes
+   * - T6
+     - A read latency derived from each array's size gave the small and
+       reduced builds a one-cycle schedule and the default build a two-cycle
+       one, so the shipped schedule would never be placed and routed.
+     - medium
+     - The op arrays have a read latency of two cycles in every build.
+     - T6_TESTS
+     - T6_STATUS
+   * - T7
+     - An uncross behind a long head sweep on another instrument: its scan
+       step parked at c11 while its fourth level entry and its evaluation
+       landed at c11 to c13, so the sums went into the next message's
+       context and the uncross price depended on timing.
+     - serious
+     - A scan step raises finish or park at c15, and its context stays busy
+       until then.
+     - T7_TESTS
+     - T7_STATUS
+   * - T8
+     - Two buys and two sells of 2,200,000,000 crossing: the uncross volume
+       of 4,400,000,000 was kept in the 32-bit aggressor quantity, so each
+       sweep stopped after one fill and the book rested crossed.
+     - serious
+     - The uncross remainder has QtyW plus SlotW plus one bits. A fill takes
+       the visible quantity when the remainder's upper bits are set.
+     - top_level_over_2e32, book_wide_level
+     - covered, passes
+   * - T9
+     - An admin mass cancel over levels that each hold one iceberg: the
+       speculative successor kept the tick because of hidden quantity,
+       although the cancel removes the whole order, so every order took 12
+       cycles.
+     - medium
+     - Hidden quantity keeps the tick only for fills. A cancel keeps it only
+       when the level count is above one.
+     - T9_TESTS
+     - T9_STATUS
+   * - T10
+     - A session mass cancel of one instrument in a session whose orders
+       alternate between two instruments: two walker reads and three unlink
+       accesses per cancelled order on one single-ported session-link array
+       read in one cycle, at least 5 cycles per order, and a one-cycle
+       pointer chase across a macro field.
+     - medium
+     - Session next and prev links are two arrays with two-cycle reads. The
+       walker owns the next array except for one write per unlink and walks
+       at 2 cycles per visited entry.
+     - T10_TESTS
+     - T10_STATUS
+   * - T11
+     - Bids 99 x 10, 100 x 20, 101 x 100 and asks 99 x 100, 101 x 10: the
+       evaluation pass kept two of the four running sums it needs, so the
+       buy volume at 100 could not be formed.
+     - minor
+     - The scan context keeps four running sums of QtyW plus SlotW plus one
+       bits, parked with the context.
+     - T11_TESTS
+     - T11_STATUS

@@ -23,7 +23,9 @@ The top level is `crl_engine` (rtl/crl_engine.sv). Its twelve units each have
 their own folder under rtl/. The named builds are thin wrappers in
 rtl/builds/: `crl_default`, `crl_lean` (auctions, icebergs, self-trade
 prevention and price bands left out), `crl_small` and `crl_large` (the range
-corners). Each has a file list rtl/crl_<build>.f.
+corners), and `crl_min` and `crl_min2` (the low end of every tested range:
+2 ports, 16 sessions, 1 instrument, 64 ticks, 1,024 orders, and one or two
+messages in flight). Each has a file list rtl/crl_<build>.f.
 
 ## Features that work
 
@@ -48,10 +50,16 @@ against its reference model.
   modes (also on modified orders), price bands, cancel, modify (checked before
   any write), session mass cancel through a walker of the session list,
   instrument mass cancel as a sweep, trading states and halts, the auction
-  uncross and indicative price and volume.
+  uncross and indicative price and volume. Every tick of the crossed range
+  is an uncross candidate, and the uncross executes its volume as a sweep
+  down the bids and a sweep up the asks, one resting order per fill, with
+  icebergs refilled to the tail. Level counts and totals and the auction
+  sums are wide enough that no total wraps.
 - Execution reports to each session's bound port (decrement reductions to
-  both sessions), feed events with per-channel sequence numbers, the
-  slow-port rule, durable output.
+  both sessions), feed events of two to four beats (three for every order,
+  cancel, modify, fill and mass cancel event) with a 32-bit time offset, a
+  time event per channel when the upper half of the time changes, and
+  per-channel sequence numbers, the slow-port rule, durable output.
 - Journal ring writer with retry on error responses, ring-full stall and
   commit pointer. Replay of the ring after a reset restores the books, the
   session sequence numbers, the next global sequence number and the tie
@@ -72,7 +80,7 @@ the small corner, the default build and the large corner.
 |---|---|---|---|
 | Release to first beat of the aggressor's execution report | at most 48 cycles | 31 cycles (three builds) | top_latency, top_latency_default, top_latency_large |
 | Single-op messages, 8 instruments, each port on its own 4 instruments | 4 cycles per message | 4.00 (three builds) | top_throughput_8inst_split, _default, _large |
-| Single-op messages, 8 instruments, random sessions on both ports | 4 cycles per message | 4.02 small, 4.03 default and large (missed, see known issues) | top_throughput_8inst, _default, _large |
+| Single-op messages, 8 instruments, random sessions on both ports | 4 cycles per message | 4.00 (three builds), feed busy 0.750 | top_throughput_8inst, _default, _large |
 | Aggressors that each fill one resting order, 8 instruments | 4 cycles per message | 4.00 (three builds) | top_review_p1, _default, _large |
 | Single-op messages, one instrument | 16 cycles per message | 12.00 (three builds) | top_throughput_1inst, _default, _large |
 | Sweep | 4 cycles per fill | 4.00 (three builds) | top_sweep_rate, _default, _large |
@@ -80,18 +88,18 @@ the small corner, the default build and the large corner.
 | Session mass cancel | 4 cycles per order | 4.00 (three builds) | top_mass_cancel_session_rate, _default, _large |
 | Session mass cancel of one instrument in a full book | 4 cycles per order | 4.00 (three builds) | top_mass_cancel_one_inst_rate, _default, _large |
 | Instrument mass cancel | 4 cycles per order | 4.00 (three builds) | top_mass_cancel_inst_rate, _default, _large |
-| Auction scan and uncross | none given | 18.9 to 21.5 cycles per scan step, 14 to 15 per uncross fill | top_auction_rate, _default, _large |
+| Auction scan and uncross | none given | 19.0 to 21.6 cycles per scan step, 12 to 13 per uncross fill | top_auction_rate, _default, _large |
 | Sequencer release at 17 and 33 inputs | 4 cycles per release | 2.83 and 2.93 | seq_release_rate_17, seq_release_rate_33 |
 | Ingress session stage | 2 cycles per message | 2.00 | ingress_rate |
 
-`make synth` was run at the default build, full size, on ASAP7 at 1,876 ps,
-on the tree before this release's timing fixes. Synthesis finished with
-981,757 cells and 3,107,882 um2, of which the 1,445 fakeram and fakeregfile
-macros take about 2,976,000 um2. Every array over 4,096 bits is in macros.
-The flow's floorplan step, which reports the official slack, did not finish,
-so the slack below was read with OpenStA on the synthesized netlist before
-buffering, at the slow corner, on data pins only. The worst setup slack per
-unit is in the table.
+The last `make synth` run was made at the default build, full size, on
+ASAP7 at 1,876 ps, on the tree before this release's timing fixes.
+Synthesis finished with 981,757 cells and 3,107,882 um2, of which the 1,445
+fakeram and fakeregfile macros take about 2,976,000 um2. Every array over
+4,096 bits is in macros. The flow's floorplan step did not finish, so the
+slack below was read with OpenSTA on the synthesized netlist before
+buffering, at the slow corner, on data pins only. `make synth` was not run
+again for this release.
 
 | Unit | Worst slack (ps) | Unit | Worst slack (ps) |
 |---|---|---|---|
@@ -102,6 +110,22 @@ unit is in the table.
 | dispatch | +482 | report | +108 |
 | match (old core) | -862 | control | -280 |
 
+The units changed for timing in this release were measured one at a time
+with `syn/run unit NAME`, which maps the unit alone with Yosys and ABC on
+the slow-corner Liberty and times it with OpenSTA, with 40 % of the period
+as input and output delay on its ports. The table gives the worst setup
+slack before and after the fixes. A unit alone sees its neighbours only
+through those port delays, so these figures do not show that the engine
+closes at full size, and they do not reproduce the full-size figures above.
+
+| Unit | Before (ps) | After (ps) |
+|---|---|---|
+| ingress | -187.9 | +187.6 |
+| journal | -224.6 | +69.5 |
+| control | -107.0 | +133.2 |
+| risk | +100.9 | +154.6 |
+| crl_mul32 (four stages) | -168.9 | +84.3 |
+
 ## Running the checks
 
 The CI command is:
@@ -110,7 +134,7 @@ The CI command is:
 make lint test elab formal mutants-ci
 ```
 
-`make lint` runs Verilator -Wall and slang on the four named builds,
+`make lint` runs Verilator -Wall and slang on the six named builds,
 `make test` runs every test listed in dv/tests/*.list on fixed seeds and ends
 with the line `N passed, N failed`, and `make elab` reads each build with Yosys
 and fails on a latch, a combinational loop, or an undriven or multiply driven
@@ -132,60 +156,46 @@ Outside CI: `make model` runs the two Murphi protocol models (needs rumur),
 `make mutants` runs and records every row of the mutant table,
 `make coverage` the coverage report, and `make synth` and `make pnr` the
 OpenROAD flow (configuration in syn/, constraints in
-syn/crl_constraints.sdc; pnr takes the small corner build).
+syn/crl_constraints.sdc; pnr takes the small corner build). In `make pnr`
+the false path from rst_ni holds until placement, and reset recovery and
+removal are timed from clock tree synthesis on. `syn/run unit NAME`
+synthesizes and times one unit alone.
 
 ## Known issues
 
 Each line below is a missed target, a feature not yet built, a failing test or
 a weakness found by review, with its reason.
 
-- Single-op messages on 8 instruments with random sessions on both ports take
-  4.02 (small), 4.03 (default) and 4.03 (large) cycles against 4
-  (top_throughput_8inst, _default, _large, listed as known failing). The
-  sequencer merges the two ports by timestamp, so up to 38 of the 400
-  messages are released right after one on the same instrument. One
-  instrument takes a single-op message at most every 12 cycles and the feed
-  runs at its full rate, so each such pair costs feed slots that are never
-  made up. With each port on its own instruments the target is met
-  (top_throughput_8inst_split).
-- An uncross fill that uses up an iceberg's visible quantity and part of its
-  hidden quantity leaves the order resting with no visible quantity, because
-  icebergs are not refilled in an uncross (Corella-ME Architecture, section
-  4.5.7), and the auction trade event cannot tell the feed what stays. The
-  feed consumer drops the order, and a later aggressor can get a fill of
-  quantity 0 against it. top_replay and top_replay_outputs fail on seed 1 in
-  their live phase for this reason (listed as known failing). The fix is to
-  refill such an order in place at the end of its uncross fill and to carry
-  the new visible quantity on the feed.
-- Auction ops hold the issue slot while they run: a scan step takes 18.9 to
-  21.5 cycles and an uncross fill 14 to 15 (top_auction_rate), against the
+- The matching core still reads the order data, the links, the level
+  entries and the bitmap rows in one cycle. The two-cycle reservation table
+  that full size needs (Corella-ME Architecture, section 4.5, design review
+  rows T1 and T6 to T11) is specified and reviewed but not built in this
+  release, and the RAM wrappers' read latency of two is tested only in the
+  wrappers' own tests.
+- Auction ops hold the issue slot while they run: a scan step takes 19.0 to
+  21.6 cycles and an uncross fill 12 to 13 (top_auction_rate), against the
   rule of at most 12 cycles per op and 4 per fill. A price in a gap is found
-  with a 16-step serial divider in the book pipeline. The pipelined auction
-  steps are not built, so the fix of review row P5 is not yet exercised.
+  with a 16-step serial divider in the book pipeline.
+- The auction evaluator takes level totals of 48 bits at the default build
+  and QtyW plus the slot bits of the build elsewhere. Only the large corner
+  can hold more on one level (more than 65,536 orders of the largest
+  quantity), and an assertion in crl_match_auction flags that case.
 - crl_match.sv and crl_match_auction.sv each hold about 870 lines of logic,
   past the guide of about 600. Two entry-point maskings (self-trade mode and
   iceberg peak of a removed feature) are constant conditions, not generate
   blocks.
-- Timing at 533 MHz is not closed. The synthesis figures above predate the
-  new matching core and this release's fixes to the sequencer, ingress,
-  control and formatter, and a second run after those fixes did not finish.
-  The risk multiplier (crl_mul32) needs a fourth stage to meet 1,876 ps,
-  which adds two cycles to the front pipeline. The order pool's free FIFO
-  uses fakeregfile_128x64 macros with 47 of 64 bits unused.
-- The front pipeline takes 12 cycles against a budget of 10; the latency
-  target is still met.
+- Timing at 533 MHz is not closed. The full-size synthesis figures above
+  predate the timing fixes of this release and `make synth` was not run
+  again, so the figures after the fixes are per unit only (`syn/run unit`).
+  The order pool's free FIFO uses fakeregfile_128x64 macros with 47 of 64
+  bits unused.
 - Replay does not restore port watermarks, ports' previous timestamps, token
   buckets, idle timers or failed ports (Corella-ME Interface, section 7.4).
-- top_errors_large needs about 450 s of CPU and fails the 600 s wall limit of
-  a run on a loaded machine (listed as known failing). Large-corner top-level
-  tests take several minutes of CPU each.
-- Random top-level traffic never picks the decrement mode of self-trade
-  prevention; decrement is checked by directed tests (book_stp_decrement,
-  book_stp_decrement_iceberg, top_review_rules) only.
-- Mutant m022 (order pool) survives book_random on the rebuilt matching core,
-  which no longer depends on the link RAM holding its read data, so the
-  order pool's rows are left out of `make mutants-ci` until it gets a closing
-  test or proof.
+- Large-corner top-level tests take one to several minutes of CPU each.
+- Mutant m022 (order pool) survives book_random and the bypass tests,
+  because the matching core no longer depends on the link RAM holding its
+  read data, so the order pool's rows are left out of `make mutants-ci`
+  until it gets a closing test or proof.
 - CI takes 76 CPU-minutes, so it is estimated at about 40 minutes on a
   2-core machine, past the half hour (not measured on such a machine).
 - `make coverage` is not part of CI, and no test-plan cover points exist yet.
