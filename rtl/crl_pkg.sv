@@ -74,6 +74,32 @@ package crl_pkg;
     EnPriceBand:    1'b1
   };
 
+  localparam crl_cfg_t CfgMin = '{
+    NumPorts:       2,
+    NumSessions:    16,
+    NumInstruments: 1,
+    NumTicks:       64,
+    NumOrders:      1024,
+    MaxInFlight:    1,
+    EnAuction:      1'b1,
+    EnIceberg:      1'b1,
+    EnStp:          1'b1,
+    EnPriceBand:    1'b1
+  };
+
+  localparam crl_cfg_t CfgMin2 = '{
+    NumPorts:       2,
+    NumSessions:    16,
+    NumInstruments: 1,
+    NumTicks:       64,
+    NumOrders:      1024,
+    MaxInFlight:    2,
+    EnAuction:      1'b1,
+    EnIceberg:      1'b1,
+    EnStp:          1'b1,
+    EnPriceBand:    1'b1
+  };
+
   // --------------------------------------------------------------------------
   // Fixed field widths
   // --------------------------------------------------------------------------
@@ -98,7 +124,7 @@ package crl_pkg;
   localparam int unsigned BeatW     = 64;
   localparam int unsigned BeatsPerFrame = FrameW / BeatW;
 
-  localparam int unsigned MulLatency = 3;
+  localparam int unsigned MulLatency = 4;
   localparam int unsigned InstStaticLatency = 2;
   localparam int unsigned AuctionLatency = 3;
   localparam int unsigned OpSlotCycles = 4;
@@ -141,6 +167,16 @@ package crl_pkg;
 
   function automatic int unsigned id_gen_w(crl_cfg_t cfg);
     return OrderIdW - id_slot_w(cfg);
+  endfunction
+
+  // Level counts and quantity totals hold every order of the pool on one
+  // level at the largest quantity, so none of them can wrap
+  localparam int unsigned LevelCountW = SlotW + 1;
+  localparam int unsigned LevelQtyW   = QtyW + SlotW + 1;
+
+  // Quantity of every order of the pool together
+  function automatic int unsigned pool_qty_w(crl_cfg_t cfg);
+    return QtyW + slot_w(cfg);
   endfunction
 
   function automatic int unsigned rob_w(crl_cfg_t cfg);
@@ -450,18 +486,44 @@ package crl_pkg;
   // Feed flags byte
   localparam int unsigned FeedFlagSide      = 0;
   localparam int unsigned FeedFlagAggressor = 1;
+  localparam int unsigned FeedFlagUncross   = 2;
 
+  // Whole feed event as up to four beats; beats past the event's length are
+  // not sent. Bits [127:96] hold the order ID, or the state or price of an
+  // event without an order.
   typedef struct packed {
+    logic [63:0] imbalance;
     logic [31:0] aux;
-    logic [31:0] quantity;
-    logic [31:0] price;
+    logic [31:0] value;
     logic [31:0] order_id;
-    logic [63:0] timestamp;
+    logic [31:0] time_offset;
     logic [31:0] channel_seq;
     logic [15:0] instrument;
     logic [7:0]  flags;
     logic [7:0]  event_type;
   } crl_feed_t;
+
+  localparam int unsigned FeedBeatW = 2;
+
+  // Index of the last beat of each event type
+  function automatic logic [FeedBeatW-1:0] feed_last_beat(logic [7:0] event_type);
+    case (event_type)
+      FeedState, FeedTime: return FeedBeatW'(1);
+      FeedIndicative:      return FeedBeatW'(3);
+      default:             return FeedBeatW'(2);
+    endcase
+  endfunction
+
+  // Feed queue entry: one event and, when its channel needs one first, the
+  // FeedTime event that goes ahead of it
+  typedef struct packed {
+    logic                 time_event;
+    logic [31:0]          time_seq;
+    logic [31:0]          time_high;
+    logic [FeedBeatW-1:0] last_beat;
+    logic [ChannelW-1:0]  channel;
+    crl_feed_t            feed;
+  } crl_feed_entry_t;
 
   // --------------------------------------------------------------------------
   // Journal records
@@ -704,11 +766,11 @@ package crl_pkg;
 
   // Price level entry
   typedef struct packed {
-    logic [SlotW-1:0] head;
-    logic [SlotW-1:0] tail;
-    logic [15:0]      count;
-    logic [47:0]      visible;
-    logic [47:0]      hidden;
+    logic [SlotW-1:0]       head;
+    logic [SlotW-1:0]       tail;
+    logic [LevelCountW-1:0] count;
+    logic [LevelQtyW-1:0]   visible;
+    logic [LevelQtyW-1:0]   hidden;
   } crl_level_t;
 
   // --------------------------------------------------------------------------

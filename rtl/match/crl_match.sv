@@ -498,7 +498,7 @@ module crl_match #(
   logic to_sells2;
 
   assign to_sells2 = op_q[2].follows && op_q[2].kind == OpSweep && op_q[6].side == SideBuy &&
-                     !op_q[6].find && op_q[6].level.count == 16'd1 &&
+                     !op_q[6].find && op_q[6].level.count == LevelCountW'(1) &&
                      op_q[6].top.bid_valid && op_q[6].tick == op_q[6].top.bid_tick;
 
   always_comb begin
@@ -542,15 +542,15 @@ module crl_match #(
 
   always_comb begin
     unique case (pred7.kind)
-      OpFill, OpCross: keep_tick3 = (pred7.level.count > 16'd1) || (pred7.level.hidden != '0);
+      OpFill, OpCross: keep_tick3 = (pred7.level.count > LevelCountW'(1)) || (pred7.level.hidden != '0);
       OpScan: begin
         if (Cfg.EnStp && pred7.agg.stp_mode != StpNone && pred7.agg.stp_group != '0) begin
-          keep_tick3 = pred7.at_head ? (pred7.level.count > 16'd1) : (ctx7.prog.count > 32'd1);
+          keep_tick3 = pred7.at_head ? (pred7.level.count > LevelCountW'(1)) : (ctx7.prog.count > 32'd1);
         end else begin
           keep_tick3 = 1'b0;
         end
       end
-      default: keep_tick3 = !pred7.find && (pred7.level.count > 16'd1);
+      default: keep_tick3 = !pred7.find && (pred7.level.count > LevelCountW'(1));
     endcase
   end
 

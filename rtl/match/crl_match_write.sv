@@ -114,7 +114,7 @@ module crl_match_write #(
   assign reduce_hidden  = ctx6.msg.quantity - reduce_visible;
   assign unlink_is_head = op6.level.head == op6.slot;
   assign unlink_is_tail = op6.level.tail == op6.slot;
-  assign unlink_empties = op6.level.count == 16'd1;
+  assign unlink_empties = op6.level.count == LevelCountW'(1);
   assign unlink_next    = (op6.kind == OpSweep) ? next6 : op6.next_slot;
 
   // The previous order of a swept one is the last order the sweep skipped in
@@ -125,12 +125,12 @@ module crl_match_write #(
   always_comb begin
     unlink_level = op6.level;
     if (op6.kind == OpNamed && op6.named == NamedReduce) begin
-      unlink_level.visible = op6.level.visible - 48'(op6.row.visible) + 48'(reduce_visible);
-      unlink_level.hidden  = op6.level.hidden - 48'(op6.row.hidden) + 48'(reduce_hidden);
+      unlink_level.visible = op6.level.visible - LevelQtyW'(op6.row.visible) + LevelQtyW'(reduce_visible);
+      unlink_level.hidden  = op6.level.hidden - LevelQtyW'(op6.row.hidden) + LevelQtyW'(reduce_hidden);
     end else begin
-      unlink_level.count   = op6.level.count - 16'd1;
-      unlink_level.visible = op6.level.visible - 48'(op6.row.visible);
-      unlink_level.hidden  = op6.level.hidden - 48'(op6.row.hidden);
+      unlink_level.count   = op6.level.count - LevelCountW'(1);
+      unlink_level.visible = op6.level.visible - LevelQtyW'(op6.row.visible);
+      unlink_level.hidden  = op6.level.hidden - LevelQtyW'(op6.row.hidden);
       if (unlink_is_head) begin
         unlink_level.head = unlink_next;
       end
@@ -157,15 +157,15 @@ module crl_match_write #(
     place_level = op6.level;
     if (op6.exists) begin
       place_level.tail    = agg_slot6;
-      place_level.count   = op6.level.count + 16'd1;
-      place_level.visible = op6.level.visible + 48'(place_visible);
-      place_level.hidden  = op6.level.hidden + 48'(place_hidden);
+      place_level.count   = op6.level.count + LevelCountW'(1);
+      place_level.visible = op6.level.visible + LevelQtyW'(place_visible);
+      place_level.hidden  = op6.level.hidden + LevelQtyW'(place_hidden);
     end else begin
       place_level.head    = agg_slot6;
       place_level.tail    = agg_slot6;
-      place_level.count   = 16'd1;
-      place_level.visible = 48'(place_visible);
-      place_level.hidden  = 48'(place_hidden);
+      place_level.count   = LevelCountW'(1);
+      place_level.visible = LevelQtyW'(place_visible);
+      place_level.hidden  = LevelQtyW'(place_hidden);
     end
 
     place_row            = '0;
@@ -543,7 +543,7 @@ module crl_match_write #(
     // Link writes at c9
     unique case (op6.kind)
       OpFill, OpCross: begin
-        if (fill_refill && op6.level.count != 16'd1) begin
+        if (fill_refill && op6.level.count != LevelCountW'(1)) begin
           op_o.next_we   = 1'b1;
           op_o.next_addr = link_tail6;
           op_o.next_data = op6.slot;
