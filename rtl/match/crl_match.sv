@@ -544,7 +544,7 @@ module crl_match #(
     unique case (pred7.kind)
       OpFill, OpCross: keep_tick3 = (pred7.level.count > LevelCountW'(1)) || (pred7.level.hidden != '0);
       OpScan: begin
-        if (Cfg.EnStp && pred7.agg.stp_mode != StpNone && pred7.agg.stp_group != '0) begin
+        if (pred7.agg.stp_mode != StpNone && pred7.agg.stp_group != '0) begin
           keep_tick3 = pred7.at_head ? (pred7.level.count > LevelCountW'(1)) : (ctx7.prog.count > 32'd1);
         end else begin
           keep_tick3 = 1'b0;
@@ -644,7 +644,7 @@ module crl_match #(
 
   assign reads_order6 = op_q[6].valid && !op_q[6].find &&
                         ((op_q[6].kind inside {OpFill, OpSweep, OpCross}) ||
-                         (op_q[6].kind == OpScan && Cfg.EnStp &&
+                         (op_q[6].kind == OpScan &&
                           op_q[6].agg.stp_mode != StpNone && op_q[6].agg.stp_group != '0));
 
   always_comb begin

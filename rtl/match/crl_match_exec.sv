@@ -116,9 +116,7 @@ module crl_match_exec #(
       .result_o      (result_o)
   );
 
-  crl_match_outcome #(
-      .Cfg(Cfg)
-  ) u_outcome (
+  crl_match_outcome u_outcome (
       .op_i         (op_written),
       .ctx_i        (ctx_i),
       .update_prog_o(update_prog_o),

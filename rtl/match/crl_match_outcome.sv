@@ -3,9 +3,7 @@
 // Next op of a message at c8
 // ============================================================================
 
-module crl_match_outcome #(
-    parameter crl_pkg::crl_cfg_t Cfg = crl_pkg::CfgDefault
-) (
+module crl_match_outcome (
     input crl_match_pkg::op_t  op_i,
     input crl_match_pkg::ctx_t ctx_i,
 
@@ -65,7 +63,7 @@ module crl_match_outcome #(
           update_kind_o = OpHead;
         end else if (op8.prog.flags[FlagScanStop]) begin
           update_kind_o = OpScanEnd;
-        end else if (Cfg.EnStp && op8.agg.stp_mode != StpNone && op8.agg.stp_group != '0 &&
+        end else if (op8.agg.stp_mode != StpNone && op8.agg.stp_group != '0 &&
                      op8.prog.count != '0) begin
           update_kind_o = OpScan;
           update_prog_o.cursor_slot = op8.next_slot;

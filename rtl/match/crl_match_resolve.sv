@@ -21,7 +21,14 @@ module crl_match_resolve #(
   // ==========================================================================
 
   // The unlink of a modify copied the attributes of its order into the context
-  agg_t agg;
+  agg_t     agg;
+  crl_stp_e kept_stp_mode;
+
+  if (Cfg.EnStp) begin : gen_stp
+    assign kept_stp_mode = ctx_i.prog.kept.stp_mode;
+  end else begin : gen_no_stp
+    assign kept_stp_mode = StpNone;
+  end
 
   always_comb begin
     agg = op_i.agg;
@@ -29,7 +36,7 @@ module crl_match_resolve #(
       agg.side      = ctx_i.prog.kept.side;
       agg.post_only = ctx_i.prog.kept.post_only;
       agg.stp_group = ctx_i.prog.kept.stp_group;
-      agg.stp_mode  = Cfg.EnStp ? ctx_i.prog.kept.stp_mode : StpNone;
+      agg.stp_mode  = kept_stp_mode;
       agg.peak      = ctx_i.prog.kept.peak;
       agg.tif       = ctx_i.prog.kept.tif;
     end
@@ -86,6 +93,17 @@ module crl_match_resolve #(
       StatePreOpen, StateCall: state_reject = agg.market || agg.immediate;
       default:                 state_reject = 1'b1;
     endcase
+  end
+
+  // An uncross or indicative request in call, until the uncross is done
+  logic auction_call;
+
+  if (Cfg.EnAuction) begin : gen_auction
+    assign auction_call = !ctx_i.prog.flags[FlagUncrossed] && op_i.dyn.state == StateCall &&
+                          (ctx_i.msg.kind == BkIndicative ||
+                           (ctx_i.msg.kind == BkState && ctx_i.msg.state == StateContinuous));
+  end else begin : gen_no_auction
+    assign auction_call = 1'b0;
   end
 
   // ==========================================================================
@@ -166,10 +184,7 @@ module crl_match_resolve #(
 
       // An auction message takes the crossed range from its top row
       OpDyn: begin
-        op_o.to_auction = Cfg.EnAuction && !ctx_i.prog.flags[FlagUncrossed] &&
-                          op_i.dyn.state == StateCall &&
-                          (ctx_i.msg.kind == BkIndicative ||
-                           (ctx_i.msg.kind == BkState && ctx_i.msg.state == StateContinuous));
+        op_o.to_auction = auction_call;
         op_o.tick = op_i.top.ask_tick;
         op_o.upper = op_i.top.bid_tick;
         op_o.crossed = op_i.top.ask_valid && op_i.top.bid_valid &&

@@ -230,9 +230,23 @@ module crl_match_sched #(
   // Context of a new or resumed message
   // --------------------------------------------------------------------------
 
-  ctx_t     offer_ctx;
-  op_kind_e offer_kind;
-  agg_t     offer_agg;
+  ctx_t                  offer_ctx;
+  op_kind_e              offer_kind;
+  agg_t                  offer_agg;
+  crl_stp_e              offer_stp_mode;
+  logic     [QtyW-1:0]   offer_peak;
+
+  if (Cfg.EnStp) begin : gen_stp
+    assign offer_stp_mode = issue_i.msg.stp_mode;
+  end else begin : gen_no_stp
+    assign offer_stp_mode = StpNone;
+  end
+
+  if (Cfg.EnIceberg) begin : gen_iceberg
+    assign offer_peak = (issue_i.msg.ord_type == OrdIceberg) ? issue_i.msg.aux_qty : '0;
+  end else begin : gen_no_iceberg
+    assign offer_peak = '0;
+  end
 
   always_comb begin
     offer_agg = '0;
@@ -245,13 +259,12 @@ module crl_match_sched #(
     offer_agg.needed = (issue_i.msg.tif == TifFok) ? issue_i.msg.quantity : issue_i.msg.aux_qty;
     offer_agg.post_only = issue_i.msg.post_only;
     offer_agg.stp_group = issue_i.msg.stp_group;
-    offer_agg.stp_mode = Cfg.EnStp ? issue_i.msg.stp_mode : StpNone;
+    offer_agg.stp_mode = offer_stp_mode;
     offer_agg.session = issue_i.msg.session;
     offer_agg.price = issue_i.msg.price;
     offer_agg.tif = issue_i.msg.tif;
     offer_agg.modify = issue_i.msg.kind == BkModify;
-    offer_agg.peak      = (Cfg.EnIceberg && issue_i.msg.ord_type == OrdIceberg) ?
-                          issue_i.msg.aux_qty : '0;
+    offer_agg.peak = offer_peak;
 
     unique case (issue_i.msg.kind)
       BkNew: offer_kind = OpHead;

@@ -179,23 +179,20 @@ module crl_match_step #(
 
   assign ctx14 = ctx_i[tail_ctx_q[14]];
 
+  // A step record carries no figures, because a scan may take any number of
+  // steps and only the record op publishes the result
   always_comb begin
-    result_o                      = '0;
-    result_o.rob_index            = ctx14.msg.rob_index;
-    result_o.result.kind          = ResStep;
-    result_o.result.instrument    = ctx14.msg.instrument;
-    result_o.result.order_session = ctx14.msg.session;
-    result_o.result.price         = step_price;
-    result_o.result.quantity      = step_volume[31:0];
-    result_o.result.order_id      = OrderIdW'(step_volume[63:32]);
-    result_o.result.leaves        = step_imbalance[31:0];
-    result_o.result.contra_leaves = step_imbalance[63:32];
+    result_o                   = '0;
+    result_o.rob_index         = ctx14.msg.rob_index;
+    result_o.result.kind       = ResStep;
+    result_o.result.instrument = ctx14.msg.instrument;
   end
 
   assign result_valid_o = step_done;
 
   logic unused_fields;
-  assign unused_fields = ^{ctx3, ctx10, ctx14, op3_i, op5_i, op6_i, op8_i, op10_i, op11_i, level_i};
+  assign unused_fields = ^{ctx3, ctx10, ctx14, op3_i, op5_i, op6_i, op8_i, op10_i, op11_i, level_i,
+                           step_price, step_volume, step_imbalance};
 
   // ==========================================================================
   // Assertions

@@ -297,6 +297,15 @@ module crl_match_write #(
   assign auction_volume6    = 64'(prog6.auction.best_volume);
   assign auction_imbalance6 = 64'(prog6.auction.best_imbalance);
 
+  // A market remainder stopped by an active price band
+  logic band_set6;
+
+  if (Cfg.EnPriceBand) begin : gen_band
+    assign band_set6 = ctx6.msg.band_ticks != '0 && op6.dyn.ref_valid;
+  end else begin : gen_no_band
+    assign band_set6 = 1'b0;
+  end
+
   // Result record
   logic        has_result6;
   crl_result_t result6;
@@ -362,8 +371,7 @@ module crl_match_write #(
         result6 = aggressor_cancel6;
         result6.reason = prog6.flags[FlagStpCancel] ? RsnSelfTrade :
                          !op6.agg.market ? RsnIocRemainder :
-                         (prog6.flags[FlagBlocked] && Cfg.EnPriceBand &&
-                          ctx6.msg.band_ticks != '0 && op6.dyn.ref_valid) ?
+                         (prog6.flags[FlagBlocked] && band_set6) ?
                          RsnBandRemainder : RsnMarketRemainder;
       end
 
@@ -441,7 +449,6 @@ module crl_match_write #(
       // The volume and imbalance are 64 bits wide, split over two fields
       OpAuction: begin
         result6.kind          = (ctx6.msg.kind == BkIndicative) ? ResIndicative : ResUncross;
-        result6.order_session = ctx6.msg.session;
         result6.price         = prog6.auction.best_price;
         result6.quantity      = auction_volume6[31:0];
         result6.order_id      = OrderIdW'(auction_volume6[63:32]);
