@@ -615,9 +615,9 @@ module crl_match #(
   assign drop_close = op_q[5].valid && op_q[5].follows &&
                      (ctx5.done || ctx5.next_kind != op_q[5].kind ||
                       ctx5.prog.cursor_tick != op_q[5].tick ||
-                      (op_q[5].kind == OpSweep &&
-                       (ctx5.prog.flags[FlagFind] ||
-                        ctx5.prog.flags[FlagSideSell] != (op_q[5].side == SideSell))));
+                      (op_q[5].kind == OpSweep && ctx5.prog.flags[FlagFind]) ||
+                      (op_q[5].kind inside {OpSweep, OpCross} &&
+                       ctx5.prog.flags[FlagSideSell] != (op_q[5].side == SideSell)));
 
   assign drop_close_count = drop_younger ? 2'd2 : 2'd1;
 

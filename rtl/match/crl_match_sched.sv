@@ -163,9 +163,9 @@ module crl_match_sched #(
       spec_follows[index] = at_stage3[index];
       spec_ready[index] = running &&
           !walks_session(ctx_q[index].msg.kind, ctx_q[index].msg.quantity[0]) &&
-          ((at_stage3[index] && (stage3_kind_i inside {OpFill, OpSweep, OpScan})) ||
+          ((at_stage3[index] && (stage3_kind_i inside {OpFill, OpSweep, OpScan, OpCross})) ||
            (!at_stage3[index] && at_stage7[index] &&
-            (stage7_kind_i inside {OpFill, OpSweep, OpScan})));
+            (stage7_kind_i inside {OpFill, OpSweep, OpScan, OpCross})));
     end
   end
 
