@@ -626,12 +626,19 @@ with the rules of the interface specification. An op that only cancels or
 reduces for self-trade prevention does not set the last trade price.
 
 A session's mass cancel walks the session list. The walker
-(``crl_match_walk``) starts 8 cycles after issue, reads the list head and
-then one next link per cycle into a 4-entry FIFO of slot and instrument,
-and passes over orders of other instruments without an op. Every entry
-becomes one walk cancel, 4 cycles per order, and the message ends with
-``ResMassDone`` and the count. The session lists keep a read latency of one
-cycle. The admin mass cancel of an instrument sweeps its book, buys then
+(``crl_match_walk``) reads the list head 10 or 11 cycles after issue and
+then follows the next links into a 4-entry FIFO, passing over orders of
+other instruments without an op. The session lists have a read latency of
+two cycles. The walker reads only in every other cycle, and the read data
+register of a link drives the address of the next read, so it visits one
+entry every 2 cycles. Every entry in the FIFO becomes one walk cancel, 4
+cycles per order, and the message ends with ``ResMassDone`` and the count.
+A walk of one instrument also spends 2 cycles on each entry it passes over.
+It keeps 4 cycles per cancelled order while at most one order of another
+instrument lies between two cancelled ones, and takes 2(k + 1) cycles per
+cancelled order when k lie between them.
+
+The admin mass cancel of an instrument sweeps its book, buys then
 sells, ticks upward, each level in queue order, one cancel of the level
 head per op. Its first op finds the lowest bid tick with the low unit over
 the whole row, and the sells start at the best ask of the op's top-row
@@ -731,11 +738,16 @@ Retire hands each input record and its results to the journal writer and to
 the formatter, each behind its own FIFO, and stalls when either is full.
 
 The order pool takes its slot returns and session-list updates from the same
-retire stream. A retire beat with two pool tasks takes 7 cycles and a beat
-with one takes 4. The pool returns a freed slot to the free FIFO up to 8
-cycles after it accepts the beat, so a session mass cancel waits 8 cycles
-before it reads the head of the session list. Session-list reads have a
-fixed latency of one cycle.
+retire stream. A list pass reads the list row and the order's next and prev
+links. Two cycles later it writes the predecessor's next link and the
+successor's prev link, addressed from the read data registers, and one
+cycle after that the list row and the order's own prev link. A beat with one
+pool task takes 4 cycles, and a beat that also frees a contra order on a
+list takes 8. A pass reads and writes the next links only in the cycles
+that the walker leaves free, so a walk and the unlinks of its own cancels
+never wait for each other. The last list write of a beat comes at most 9
+cycles after the pool accepts it, which the walker's wait before its head
+read covers.
 
 The formatter turns each result into execution reports for the sessions
 involved, each sent on the session's bound port, and into at most one feed
