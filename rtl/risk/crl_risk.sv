@@ -64,6 +64,8 @@ module crl_risk #(
     logic [TickW-1:0]  tick;
     logic [TickW-1:0]  band;
     logic [GroupW-1:0] group;
+    logic [PriceW-1:0] base_price;
+    logic [15:0]       tick_size;
   } verdict_t;
 
   function automatic logic is_config(logic [7:0] msg_type);
@@ -175,7 +177,9 @@ module crl_risk #(
       .out_reason_o         (check_reason),
       .out_tick_o           (check_verdict.tick),
       .out_band_o           (check_verdict.band),
-      .out_group_o          (check_verdict.group)
+      .out_group_o          (check_verdict.group),
+      .out_base_price_o     (check_verdict.base_price),
+      .out_tick_size_o      (check_verdict.tick_size)
   );
 
   assign check_verdict.reason = check_reason;
@@ -289,6 +293,8 @@ module crl_risk #(
     book.session    = SessionW'(header.session);
     book.instrument = InstW'(mass_body.instrument);
     book.tick       = verdict.tick;
+    book.base_price = verdict.base_price;
+    book.tick_size  = verdict.tick_size;
     book.timestamp  = head.frame.timestamp;
     book.kind       = BkNew;
     is_book         = 1'b1;

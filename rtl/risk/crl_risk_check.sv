@@ -29,7 +29,9 @@ module crl_risk_check #(
     output crl_pkg::crl_reason_e                       out_reason_o,
     output logic                 [ crl_pkg::TickW-1:0] out_tick_o,
     output logic                 [ crl_pkg::TickW-1:0] out_band_o,
-    output logic                 [crl_pkg::GroupW-1:0] out_group_o
+    output logic                 [crl_pkg::GroupW-1:0] out_group_o,
+    output logic                 [crl_pkg::PriceW-1:0] out_base_price_o,
+    output logic                 [               15:0] out_tick_size_o
 );
 
   import crl_pkg::*;
@@ -73,6 +75,7 @@ module crl_risk_check #(
     logic                 closed;
     logic                 negative;
     logic [31:0]          offset;
+    logic [PriceW-1:0]    base_price;
     logic                 tick_one;
     logic                 lot_one;
     logic [15:0]          tick_size;
@@ -267,6 +270,7 @@ module crl_risk_check #(
     located.closed = !accept_orders_i;
     located.negative = offset[32];
     located.offset = offset[31:0];
+    located.base_price = inst_data_i.base_price;
     located.tick_one = inst_data_i.tick_size == 16'd1;
     located.lot_one = inst_data_i.lot_size == 16'd1;
     located.tick_size = inst_data_i.tick_size;
@@ -462,6 +466,10 @@ module crl_risk_check #(
   assign out_reason_o = reason;
   assign out_band_o   = last.band;
   assign out_group_o  = last.group;
+
+  // Ladder geometry for the uncross price in the book
+  assign out_base_price_o = last.base_price;
+  assign out_tick_size_o  = last.tick_size;
 
   always_comb begin
     if (last.needs_price) begin
