@@ -293,8 +293,6 @@ module crl_risk #(
     book.session    = SessionW'(header.session);
     book.instrument = InstW'(mass_body.instrument);
     book.tick       = verdict.tick;
-    book.base_price = verdict.base_price;
-    book.tick_size  = verdict.tick_size;
     book.timestamp  = head.frame.timestamp;
     book.kind       = BkNew;
     is_book         = 1'b1;
@@ -347,15 +345,19 @@ module crl_risk #(
         book.quantity = QtyW'(1);
       end
       MsgTradingState: begin
-        book.kind  = BkState;
-        book.state = crl_trade_state_e'(state_body.state);
+        book.kind       = BkState;
+        book.state      = crl_trade_state_e'(state_body.state);
+        book.base_price = verdict.base_price;
+        book.tick_size  = verdict.tick_size;
       end
       MsgRefPrice: begin
         book.kind  = BkRefPrice;
         book.price = ref_body.price;
       end
       MsgIndicative: begin
-        book.kind = BkIndicative;
+        book.kind       = BkIndicative;
+        book.base_price = verdict.base_price;
+        book.tick_size  = verdict.tick_size;
       end
       default: begin
         is_book = 1'b0;

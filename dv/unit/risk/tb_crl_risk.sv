@@ -219,6 +219,12 @@ module tb_crl_risk #(
     return TickW'(instruments[instrument].band);
   endfunction
 
+  // Auction messages carry the ladder geometry for the uncross price
+  function automatic void ladder_of(int instrument, ref crl_book_msg_t book);
+    book.base_price = instruments[instrument].base;
+    book.tick_size  = instruments[instrument].tick;
+  endfunction
+
   function automatic void predict(ref expect_t entry);
     crl_frame_t        frame = entry.msg.frame;
     crl_body_new_t     order = crl_body_new_t'(frame.body);
@@ -340,6 +346,7 @@ module tb_crl_risk #(
         if (!instrument_ok(instrument)) reason = RsnBadInstrument;
         else if (state_body.state > StateHalted) reason = RsnBadField;
         else if (state_body.state == StateCall && !feature("auction")) reason = RsnUnsupported;
+        if (instrument_ok(instrument)) ladder_of(instrument, book);
       end
       MsgRefPrice: begin
         book.kind  = BkRefPrice;
@@ -352,6 +359,7 @@ module tb_crl_risk #(
         book.kind = BkIndicative;
         if (!instrument_ok(instrument)) reason = RsnBadInstrument;
         else if (!feature("auction")) reason = RsnUnsupported;
+        if (instrument_ok(instrument)) ladder_of(instrument, book);
       end
       MsgInstDefine: begin
         admin = 1'b1;
