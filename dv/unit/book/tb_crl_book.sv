@@ -2117,6 +2117,47 @@ module tb_crl_book #(
     end
   endtask
 
+  // One session alternates between an order on instrument 0 and a run of
+  // orders on instrument 1, so every cancelled order has gap entries of
+  // the other instrument ahead of it in the session list
+  task automatic test_mass_session_gap(int unsigned count);
+    int unsigned gap = 1;
+    int unsigned first;
+    int unsigned cancels;
+    void'($value$plusargs("gap=%d", gap));
+
+    for (int unsigned number = 0; number < count; number++) begin
+      bit          side;
+      int unsigned tick;
+      side = number % 2;
+      tick = side ? MidTick + 1 + number % 9 : MidTick - 1 - number % 9;
+      release_message(new_order(0, 1, side, tick, 2));
+      for (int unsigned other = 0; other < gap; other++) begin
+        side = other % 2;
+        tick = side ? MidTick + 1 + other % 9 : MidTick - 1 - other % 9;
+        release_message(new_order(1, 1, side, tick, 3));
+      end
+    end
+    wait_idle();
+
+    stall_percent        = 0;
+    retire_delay_percent = 0;
+    first                = result_cycles.size();
+    release_message(mass_inst_msg(0, 1, 1'b0));
+    cancels = last_expected.size() - 1;
+    if (cancels != count) begin
+      $error("model cancels %0d orders, expected %0d", cancels, count);
+      errors++;
+    end
+    wait_idle();
+    check_rate($sformatf("book_mass_session_gap%0d cycles_per_order", gap), cycles_per_result(
+               first, cancels), 4.0);
+
+    expect_empty(0, SideBuy);
+    expect_empty(0, SideSell);
+    sweep_clean(1);
+  endtask
+
   // FOK in cancel-resting mode that needs another firm's hidden quantity
   // queued behind an own-group order
   task automatic test_fok_hidden_behind_own();
@@ -2661,6 +2702,7 @@ module tb_crl_book #(
       "iceberg_lone":  test_iceberg_lone();
       "stp_dec_ice":   test_stp_decrement_iceberg();
       "mass_one_inst": test_mass_session_one(messages);
+      "mass_gap":      test_mass_session_gap($test$plusargs("messages=") ? messages : 100);
       "fok_hidden":    test_fok_hidden_behind_own();
       "after_reset":   test_after_reset();
       "bypass_cancel": test_bypass_neighbours(messages);
