@@ -269,463 +269,236 @@ has nowhere to put its third result (section 11.3).
 -----------------
 
 The matching core (``crl_match``) is a pipeline of ops. An op is one step
-of a message. It reads the instrument's rows, touches at most one resting
-order and one level entry (a scan step reads up to four), and emits at most
-one result record. A new op may enter every 4 cycles, in a slot counted by
-a free-running phase counter. The scheduler picks the op in the cycle
-before the slot and loads the stage register ``op_q[0]``, so the op's first
-cycle c0 already drives RAM addresses from a register. An op's last write
-is at c10, so at most three ops that write are in flight, and eight
-interleaved instruments reach one single-op message per 4 cycles. A scan
-step, which writes nothing, stays in flight to c14.
-``crl_match`` drives ``crl_order_pool``, ``crl_ladder`` and the instrument's
-dynamic table, which have no other client while the pipeline runs.
+of a message: it reads the instrument's rows, touches at most one resting
+order and one level entry, and emits at most one result record. A new op
+may enter every 4 cycles, in a slot cycle counted by a free-running phase
+counter, and an op's last access is at c9. Up to three ops of different
+messages are therefore in flight, and eight interleaved instruments reach
+one single-op message per 4 cycles. ``crl_match`` drives ``crl_order_pool``,
+``crl_ladder`` and the instrument's dynamic table, which have no other
+client while the pipeline runs.
 
-The order data, the next and prev links, the level entries and the bitmap
-rows have a read latency of two cycles in every build. A read requested in
-cN returns its data from the wrapper's output register in cN+2. The
-instrument dynamic row and the book top row are small ``crl_ram_1r1w``
-arrays with a latency of one cycle.
+Four rules hold for every op:
 
-Five rules hold for every op:
-
-1. Every access to a single-ported array sits at a fixed offset from c0,
-   whatever the op kind, and the offsets of one array differ modulo 4. Two
-   ops issued a multiple of 4 cycles apart never meet on a port, so the
-   normal path has no arbitration and no stall. An assertion in
-   ``crl_match`` checks one request per port and cycle.
-2. Every address and write data comes from a register, or from a register
-   and one 2:1 mux. Each array port has its own address register, loaded
-   in the cycle before the access by the stage that owns that cycle.
-3. Ops on one instrument see the writes of the older ops of their message,
-   through the schedule or through the bypasses of section 4.5.3.
-4. Ops never write structures shared across instruments. Slot return and
+1. Every single-ported RAM access sits at a fixed cycle offset from the
+   op's issue cycle c0, whatever the op kind, and the offsets of one port
+   differ modulo 4. Two ops issued a multiple of 4 cycles apart never meet
+   on a port, so the normal path has no arbitration and no stall. An
+   assertion in ``crl_match`` checks one request per port and cycle.
+2. Ops on one instrument see the previous op's writes, through the
+   schedule below or through the bypasses of section 4.5.3.
+3. Ops never write structures shared across instruments. Slot return and
    session-list updates are made by the order pool from the retire stream.
-5. From an op's first read of instrument state (c0) to its last write (c10)
-   takes 10 cycles, inside the limit of 12.
+4. From an op's first read of instrument state (c0) to its last write (c8)
+   takes 8 cycles, inside the limit of 12.
 
 4.5.1 Reservation Table
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The offsets of every array are listed below, in cycles after c0, with their
-residues modulo 4 (reads / writes). Op kinds that do not need an access
-leave its cycle unused.
+The offsets below are cycles after issue. A read requested in cycle cN
+returns its data in cN+1. Op kinds that do not need an access leave its
+cycle unused.
 
-=====================================  =======  ==============================  ======  ============
-Array                                  Latency  Reads                           Writes  Residues
-=====================================  =======  ==============================  ======  ============
-Instrument dynamic row, book top row   1        c0                              c10     0 / 2
-Order data                             2        c0 named, c6 head or cursor     c9      0, 2 / 1
-Level next links                       2        c0 named, c6 next of c6 order   c9      0, 2 / 1
-Level prev links                       2        c0 named                        c9      0 / 1
-Level entries                          2        c3, and c4, c6, c9 in a scan    c9      3, 0, 2, 1 / 1
-                                                step
-Occupancy bitmap row                   2        c2, c3 named, c4 second row     c9      2, 3, 0 / 1
-                                                of a scan step
-=====================================  =======  ==============================  ======  ============
+=====================================  =========================  ==========  ==========
+Array (owner)                          Reads                      Writes      Residues
+=====================================  =========================  ==========  ==========
+Book top row (``crl_match_top``)       c0, c2 for a walked order  c8          0, 2 / 0
+Instrument dynamic row                 c0, c2 for a walked order  c8          0, 2 / 0
+Order data                             c1 named, c4 level head    c6          1, 0, 2
+Level next links                       c2 named, c5 order of c4   c7          2, 1, 3
+Level prev links                       c2 named                   c7          2, 3
+Level entries                          c3                         c6          3, 2
+Occupancy bitmap row                   c3                         c6          3, 2
+Find-first-set (two units)             bits in c4, result c6      --          --
+=====================================  =========================  ==========  ==========
 
-A named op (cancel, modify, walk cancel) takes its slot from the message or
-from the walker and reads the order row and both links at c0. A fill,
-sweep, uncross fill or pre-scan step by order reads the head of its level,
-or the cursor order of the context, at c6. The ops of a modify's new-order
-sequence also read the modified order's own row at c0 for the attributes it
-keeps, which the two residues allow. The session walker delivers the
-order's instrument with its slot, because the next session link carries
-it, so every op reads its instrument rows at c0.
-
-The work of a fill op is placed in its stages as listed below. The other op
-kinds use the same stages and leave out what they do not need.
-
-=====  ========================================================================
-Cycle  Work
-=====  ========================================================================
-c0     instrument rows read; named order row, next and prev link read
-c1     instrument rows arrive; a first op resolves its kind, side and tick
-       (reject, pre-scan step, fill, place, remainder)
-c2     bitmap row read of the side in ``op_q[2]``
-c3     level entry read; a named op reads the bitmap row of its row's side
-c4     bitmap row arrives and enters both find-first-set units
-c5     level entry arrives and is bypassed (section 4.5.3); the head slot is
-       loaded into the order and next port address registers
-c6     head order and its next link read; find-first-set result registered
-       (512 ticks or fewer)
-c7     find-first-set result registered (more than 512 ticks)
-c8     head order and next link arrive; fill, refill and self-trade
-       arithmetic, outcome
-c9     order, link, level and bitmap writes; result record to the reorder
-       buffer; outcome register of the context set
-c10    instrument dynamic row and book top row written
-c11    finish or park to the dispatcher
-=====  ========================================================================
-
-A named op's bitmap row arrives at c5 and its find-first-set runs from c6,
-with the result by c8 (512 ticks) or c9 (2,048 ticks), in time for its
-top-row write at c10. The find-first-set units take one input per cycle, so
-the c4 input of most ops and the c6 input of named ops and scan steps do not
-meet. The result record leaves at c9, except for a scan step, which emits it
-at c14. The two residues never meet, so at most one record leaves per
-cycle.
-
-The outcome of an op (its next op kind, the next tick, the remaining
-quantity) is computed at c8 and is known from c9. A continuation whose
-predecessor's outcome is known therefore takes the slot 12 cycles after its
-predecessor. A fill, sweep, pre-scan or uncross-fill continuation may be
-issued speculatively 4 or 8 cycles after its predecessor, and a scan step 8
-cycles after, because it needs both find-first-set results of its
-predecessor at its own c3.
-
-A speculative successor issued 4 cycles after its predecessor reads its
-level at c3, which is the predecessor's c7. Its tick comes through one 2:1
-mux. It keeps the predecessor's tick when the predecessor's level entry
-(registered at its c5) has a count above 1 or nonzero hidden quantity,
-because the head order then leaves the front of the queue or refills in
-place. Otherwise it takes the predecessor's find-first-set result, which is
-registered by the predecessor's c7 at every build. A pre-scan step by level
-always takes the find-first-set tick, and a pre-scan step by order keeps
-the tick until its predecessor has read the last order of the level. The
-successor is dropped at its own c5 (the predecessor's c9), before any write
-or record, when the
-predecessor's outcome ends the message, chooses another op kind, or moves
-to another tick than the one the successor read. A successor issued 8
-cycles after its predecessor takes its tick from the outcome register and
-is dropped at its c1 (c2 for a scan step, whose walks are compared at the
-predecessor's c9) when the outcome ends the message or chooses another op
-kind. The successor of a dropped op is dropped with it.
-
-A scan step writes nothing, so its fourth level read takes its own c9, the
-level write offset of every other kind. Its offsets c3, c4, c6 and c9 then
-cover the four residues without meeting any other op. Its last entry
-arrives at c11, and the step stays in flight to c14 with its own stages.
-Scan steps of one message are at least 8 cycles apart, so the reorder
-buffer head never has more than three ops in flight.
+The book top row holds the best bid and best ask tick of each instrument.
+It is a ``crl_ram_1r1w`` of NumInstruments rows inside the matching core,
+cleared by its own reset walk, and every op that changes a bitmap row
+writes it at c8. A first op reads the best opposite tick from it at c0 and
+reads the level at c3. The find-first-set result is usable at c6 with up to
+512 ticks and at c7 above. The ladder's lowest-bit and highest-bit units
+take separate vectors in one cycle, so an op can ask for the next tick of
+its walk and the new best of its side together. Both link arrays are
+written once per op, at c7, because no op writes two entries of one link
+array.
 
 4.5.2 Scheduler, Continuation and Credits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The core keeps three message contexts (``crl_match_sched``). A context
 holds the book message, the aggressor's attributes and the progress fields
-of ``crl_ctx_t``, and its op's outcome register updates it at c9 with the
-kind of the next op. Each slot goes to the first ready candidate with credit
-in this order:
+of ``crl_ctx_t``, and the youngest op of the message updates it at c7 with
+the kind of the next op. Each slot goes to the first ready candidate with
+credit in this order:
 
-1. A continuation whose predecessor's outcome is known, 12 or more cycles
-   after the predecessor's c0. The reorder buffer head comes first, then
-   another running message that has issued fewer than two ops. A walk
-   cancel of a session mass cancel is ready 4 cycles after the previous
-   one, because the walker has read the list ahead.
+1. A continuation whose predecessor's outcome is known, which is 8 or more
+   cycles after the predecessor's issue. The reorder buffer head comes
+   first, then another running message that has issued fewer than two ops.
 2. The dispatcher's offer: a resumed parked message that has become the
    head, or a new message when a context is free.
-3. A speculative continuation, when nothing above is ready.
+3. A speculative continuation, 4 cycles after a fill, sweep or scan step,
+   when nothing above is ready.
 
-A message that fills exactly one resting order is therefore one slot when
-other messages wait, and a sweep, walk or uncross running alone takes every
-slot. Auction scan steps and uncross fills are issued by the same scheduler
-as any other op and hold no slot outside it.
+A speculative op takes its tick at c3 through one 2:1 mux, from the
+predecessor's c7 outcome or from the context. It is dropped at c3, before
+any write, when the predecessor ended the message or chose another kind of
+next op (rest, cancel the remainder, end the walk). A message that fills
+exactly one resting order is therefore one slot, and a sweep or walk alone
+takes every slot.
 
 An op issues only with credit for its record. A message that is not the
 reorder buffer head may have at most two records since issue or resume,
 which its own entry holds. The head issues only while ``result_stall`` is
 low, which the reorder buffer raises when its pass-through FIFO of 8 has
-fewer than 4 free places. The head has at most three ops in flight, so
-every record has a place, and ops in flight never stall. A slot without
-credit stays empty. A message that is not the head parks when its second op reaches c11
-without ending the message. Finish and park are raised in the last op's
-c11, one cycle after its last write, so the dispatcher frees an instrument
-only after its message's last write. The next message on that instrument
-can take the slot 16 cycles after the previous op when the dispatcher
-offers it by that op's c15.
-
-The book pipeline's share of the latency budget (section 6) runs from the
-issue handshake in the pick cycle before c0 to the record written into the
-reorder buffer at the end of c9. For an order that fills one resting order
-this is 11 cycles, against an allocation of 14.
+fewer than 4 free places. Three ops at most are in flight, so every record
+has a place, and ops in flight never stall. A message that is not the head
+parks when its second op reaches c9 without ending the message. The core
+raises finish (or park) in that op's c9, one cycle after its last write, so
+the dispatcher frees an instrument only after its message's last write and
+the next message on it issues at c12 or later.
 
 4.5.3 Bypasses
 ~~~~~~~~~~~~~~
 
-A read can meet a pending write only of an older op of the same message,
-because the dispatcher frees an instrument after the last write of its
-message. The writes of an op issued 12 or more cycles earlier have all
-landed by the reader's c0. The reader compares addresses with the pipeline
-registers of the ops issued 4 and 8 cycles before it, and never searches a
-RAM. A write in cycle w is seen by a read requested in cycle r when w < r.
-The cases are listed below, with cycles in the reader's frame.
+Every op keeps a copy of its instrument's dynamic row and top row from its
+read to its write at c8. While in flight it snoops the write port, and a
+write to its instrument replaces the copy. Writes land in age order, so the
+copy ends as the youngest value. This covers a session mass cancel that
+comes back to an instrument and every continuation. A named op reads next
+and prev of its slot at c2, and the op issued 4 cycles earlier writes its
+links at c7, which is the reader's c3. The reader compares its slot with
+those pending write addresses at c3 and takes the pending data on a match
+(two cancels of neighbours in one queue). Order rows, level entries and
+bitmap rows need no bypass, because the c6 writes of the op 4 cycles
+earlier land before the next op's c3 and c4 reads.
 
-=========================  =========  ===============  ===============  ==========================================
-Read (reader's cycle)      Data       Writer 4 before  Writer 8 before  Bypass
-=========================  =========  ===============  ===============  ==========================================
-Instrument rows (c0)       c1         c6               c2               the op's copy snoops the write port from
-                                                                        c1 to c10 and takes every write to its
-                                                                        instrument
-Next and prev links,       c2         c5               c1               the op's copies snoop both link write
-named (c0)                                                              ports from c1 to c8 and take a write to
-                                                                        their own slot
-Level entry (c3)           c5         c5               c1               compare at c4, 2:1 mux at c5 against the
-                                                                        writer's c9 write register
-Bitmap row (c2, c3)        c4, c5     c5               c1               compare at c4, 2:1 mux at c5 against the
-                                                                        writer's c9 write register
-Order row, head (c6)       c8         c5               c1               none, the write has landed
-Next link, head (c6)       c8         c5               c1               none, the write has landed
-Order row, named (c0)      c2         c5               c1               none needed (below)
-=========================  =========  ===============  ===============  ==========================================
+A stale or mistaken ID can point into a row that another instrument's op
+is writing. The named-order check fails before and after that write,
+because the row is of another instrument or not in use, and the reject
+record takes no field from the row. Every op that ends an order's life
+clears its in-use flag, so a modified order that fills completely leaves a
+dead row. A simulation-only shadow of the in-use flags in the order pool
+backs an assertion that no slot is returned to the free FIFO while its row
+is in use.
 
-An op uses the snooped instrument rows before c6 only where no older op of
-its message can change the field. A first op reads the trading state, the
-reference tick and the best opposite tick at c1, and no older op of its
-instrument is in flight. The new-order sequence of a modify follows its
-unlink as a known continuation, so the unlink's writes have landed. The
-remaining uses of the best bid and ask (the new best at c9, the start of
-the sells in an instrument sweep) come after c6.
+4.5.4 Orders, Cancels and Modifies
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A bitmap row read at c2 runs its find-first-set before the bypass at c5.
-The only write it can miss is that of the op issued 4 cycles before on the
-same row, which changes only that op's own tick. A continuation searches
-beyond its own tick, away from its predecessor's, so its result is not
-affected. The bypassed row is what the op writes back at c9.
-
-No order row read meets a pending write. Every head read is at c6, after
-the c5 write of the op issued 4 cycles before. A named read at c0 can
-precede the writes of the ops issued 4 and 8 cycles before, but those are
-ops of the same message. Walk cancels of one session mass cancel each write
-only their own row, never the next walked slot. The ops of a modify's
-new-order sequence read the modified row, which only the unlink (a known
-predecessor, whose write has landed) and the final place write. A stale or
-mistaken ID can point into another instrument's row while an op writes it.
-The named-order check fails before and after that write, because the row is
-on another instrument or not in use, and the reject record takes no field
-from the row. An assertion checks that no named order read meets a pending
-order write of the same instrument.
-
-Every op that ends an order's life clears its in-use flag, so a modified
-order that fills completely leaves a dead row. A simulation-only shadow of
-the in-use flags in the order pool backs an assertion that no slot is
-returned to the free FIFO while its row is in use.
-
-4.5.4 Worked Cases
-~~~~~~~~~~~~~~~~~~
-
-The cases below give absolute cycles, with the older op W issued at 0 and
-the younger op R at 4 (or 8 where stated).
-
-*Sweep continuation.* A buy for 50 meets ask level 100 with H1 (visible 30)
-ahead of H2. W fills H1, and R is issued speculatively.
-
-=====  =======================================================================
-Cycle  Event
-=====  =======================================================================
-5      W's level entry arrives (head H1, count 2), so R keeps tick 100
-6      W reads H1 and next(H1) = H2
-7      R reads level 100 (c3) and gets the old entry
-8      W fills 30, removes H1, sets head H2 and count 1, remaining 20
-9      W writes H1, the level and ``ResFill``. R's level data arrives (c5)
-       and the address compare selects W's write register, head H2
-10     R reads H2 and next(H2) (c6); H1's write has landed
-12     R fills 20 and ends the message
-=====  =======================================================================
-
-*Cancels of neighbours.* A session mass cancel walks X and then Y, which
-follow each other in the queue A, X, Y, B of one level.
-
-=====  =======================================================================
-Cycle  Event
-=====  =======================================================================
-0      W reads X, next(X) = Y and prev(X) = A
-4      R reads Y, next(Y) = B and prev(Y) = X (c0)
-8      W computes next(A) = Y and prev(Y) = A and the level count
-9      W writes them. R's prev copy snoops the write to slot Y and takes A.
-       R's level entry arrives and takes W's write register
-12     R computes next(A) = B and prev(B) = A
-13     R writes them, and the queue is A, B
-=====  =======================================================================
-
-With R issued at 8, W's link writes at 9 are R's c1 and the same snoop
-takes them.
-
-*Level emptied while the message moves on.* A buy takes the last order H
-(count 1, hidden 0) at ask 100, and the next ask is 101.
-
-=====  =======================================================================
-Cycle  Event
-=====  =======================================================================
-4      W's ask row arrives (bits 100 and 101) and enters the find-first-set
-       above 100
-5      W's level entry has count 1 and no hidden quantity, so R takes the
-       find-first-set tick
-6      R reads the ask row (c2), which still has bit 100. W's result 101 is
-       registered (by 7 at 2,048 ticks)
-7      R reads level 101 (c3) through the 2:1 mux
-9      W clears bit 100 and writes the order and ``ResFill``. R's row copy
-       takes W's row. R's search above 101 is unchanged
-10     W writes best ask 101. R's top copy snoops it (c6)
-=====  =======================================================================
-
-*Mass cancel back on an instrument.* A session mass cancel reaches X on A
-(alone at the best bid 100), Y on B and Z on A (alone at 99, with W2 at 98),
-at 0, 4 and 8.
-
-=====  =======================================================================
-Cycle  Event
-=====  =======================================================================
-8      Z reads A's top row (c0) and sees best bid 100
-9      X clears bit 100 of A's bid row
-10     X writes best bid 99, and Z's copy snoops it (c2)
-11     Z reads A's bid row (c3), which has the cleared bit
-18     Z empties 99, finds 98 below it, and because its copy's best bid
-       equals its own tick, writes best bid 98
-=====  =======================================================================
-
-*Iceberg refilled during the uncross.* The buy sweep at uncross price 100
-has V = 60 left. Bid level 100 holds iceberg I (visible 10, hidden 40, peak
-10) ahead of J (visible 20).
-
-=====  =======================================================================
-Cycle  Event
-=====  =======================================================================
-5      W's level entry has count 2, so R keeps tick 100
-8      W fills 10 (V 50), refills I with 10 (hidden 30) and moves it to the
-       tail: head J, tail I, next(J) = I, prev(I) = J
-9      W writes I, the links, the level and ``ResAuctionFill`` with
-       ``refill``. R's level entry takes W's write register (head J)
-10     R reads J and next(J) = I, which has landed
-12     R fills 20 (V 30), removes J, head I, count 1, hidden 30
-13     The next uncross fill, issued at 8, keeps tick 100 because R's level
-       entry had count 2, takes R's level write at its c5 and reads I again
-       at 14, now at the head
-=====  =======================================================================
-
-4.5.5 Orders, Cancels and Mass Cancels
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The first op of a new order reads the trading state, the reference tick and
-the best opposite tick at c0 and resolves at c1 into a reject (trading
-state, price band, post-only), a pre-scan step, a fill at the best opposite
-tick, a place at its limit, or the cancel of its remainder. Price bands are
+The first op of a new order reads the trading state, the reference tick
+and the best opposite tick at c0 and decides at c2 whether it is a reject
+(trading state, price band, post-only), a pre-scan step, a fill at the
+best opposite tick, a place at its limit, or the cancel of its remainder.
+A fill that empties its level takes the next occupied tick from the
+find-first-set result, so a level change costs no slot. Price bands are
 checked at the first op, and a market order stops at the band edge. Fills
 are at the resting order's price, except in an uncross.
 
-A cancel or modify checks the named order at c2, before any write: the slot
-is below NumOrders, the row is in use, and its instrument, generation and
-session equal the message's. Every failed check reports
-``RsnUnknownOrder``, and the reject record carries the ID named in the
-request and no field of the row. A modify that keeps the price and does not
-increase the quantity is one reduce op and keeps priority. A modify that
-changes the price or increases the quantity makes every check (trading
-state, band, post-only against the current best) in its first op, then
-unlinks the order, keeping its slot and ID, and runs the ordinary new-order
-sequence at the new price with the order's own attributes. Every op of that
-sequence reads the order's row at c0 as a named read for the attributes it
-keeps (side, post-only, time in force, self-trade mode and group, iceberg
-peak).
+A cancel or modify checks the named order before any write: the slot is
+below NumOrders, the row is in use, and its instrument, generation and
+session equal the message's. Every failed check reports ``RsnUnknownOrder``,
+and the reject record carries the ID named in the request and no field of
+the row. A modify that keeps the price and does not increase the quantity
+is one reduce op and keeps priority. A modify that changes the price or
+increases the quantity makes every check (trading state, band, post-only
+against the current best) in its first op, then unlinks the order, keeping
+its slot and ID, and runs the ordinary new-order sequence at the new price
+with the order's own self-trade mode and group. Every op of that sequence
+rereads the order's row at c1 for the attributes it keeps (side, post-only,
+time in force, self-trade mode and group, iceberg peak), so a parked modify
+needs no extra context.
 
 A resting iceberg whose visible part is used up refills from its hidden
 quantity and moves to the tail of its level in the same fill op, and the
 fill reports one execute-and-replenish record. When it is alone at its
 level, the refill writes no link, because the ends of a queue come only
-from the level entry. Self-trade prevention acts on the head order at c8
-with the rules of the interface specification. An op that only cancels or
-reduces for self-trade prevention does not set the last trade price.
+from the level entry (head, tail and count).
 
-A session's mass cancel walks the session list. The walker
-(``crl_match_walk``) reads the list head 10 or 11 cycles after issue and
-then follows the next links into a 4-entry FIFO, passing over orders of
-other instruments without an op. The session lists have a read latency of
-two cycles. The walker reads only in every other cycle, and the read data
-register of a link drives the address of the next read, so it visits one
-entry every 2 cycles. Every entry in the FIFO becomes one walk cancel, 4
-cycles per order, and the message ends with ``ResMassDone`` and the count.
-A walk of one instrument also spends 2 cycles on each entry it passes over.
-It keeps 4 cycles per cancelled order while at most one order of another
-instrument lies between two cancelled ones, and takes 2(k + 1) cycles per
-cancelled order when k lie between them.
+Self-trade prevention acts on the head order at c5. Cancel-resting removes
+the resting order, and cancel-both then cancels the aggressor's remainder
+in the next op. Cancel-aggressor cancels the aggressor in the op itself and
+writes nothing. In decrement mode the reduction is the smaller of the
+aggressor's leaves and the resting order's total leaves. It is taken from
+the resting order's hidden quantity first, so its visible quantity and
+queue position stay until the hidden part is gone, and a decrement never
+refills. The one record (``ResReduce``, or ``ResCancel`` when the resting
+order is used up) reports the reduction to both sessions with
+``stp_contra`` set, and no closing cancel follows when the aggressor is
+used up. An op that only cancels or reduces for self-trade prevention does
+not set the last trade price.
 
-The admin mass cancel of an instrument sweeps its book, buys then
-sells, ticks upward, each level in queue order, one cancel of the level
-head per op. Its first op finds the lowest bid tick with the low unit over
-the whole row, and the sells start at the best ask of the op's top-row
-copy. Its speculative successor is never wrong about the tick,
-because a cancel always removes the head.
+4.5.5 Mass Cancels
+~~~~~~~~~~~~~~~~~~
+
+A session's mass cancel, for all its instruments or for one, walks the
+session list. The walker (``crl_match_walk``) reads the list head 10 or 11
+cycles after issue and then follows the next links into a 4-entry FIFO,
+passing over orders of other instruments without an op, because each next
+link carries the instrument of the order it names. The session lists have
+a read latency of two cycles. The walker reads only in every other cycle,
+and the read data register of a link drives the address of the next read,
+so it visits one entry every 2 cycles. Every entry in the FIFO becomes one
+cancel op, 4 cycles per order, and the message ends with ``ResMassDone`` and
+the count. Orders are cancelled in session-list order. A walk of one
+instrument also spends 2 cycles on each entry it passes over. It keeps 4
+cycles per cancelled order while at most one order of another instrument
+lies between two cancelled ones, and takes 2(k + 1) cycles per cancelled
+order when k lie between them.
+
+The admin mass cancel of an instrument sweeps its book: buys then sells,
+ticks upward, each level in queue order. A first op finds the lowest bid
+tick, and every further op cancels the next order at its cursor, with the
+next tick from the lowest-bit unit and the new best bid from the
+highest-bit unit. The sells start at the best ask of the top row. Sweep
+ops issue speculatively when the sweep runs alone, 4 cycles per order.
 
 4.5.6 Pre-Scan
 ~~~~~~~~~~~~~~
 
 FOK and minimum-quantity orders first run a pre-scan of available quantity
-from the best level to the limit, as pre-scan steps that write nothing and
-emit ``ResStep``. Without self-trade prevention a step adds one level's
-visible and hidden quantity, and its successor takes the next tick from its
-find-first-set result. With it, a step reads one order in priority order at
-c6, the level head or the cursor slot, and its successor takes the next
-slot from the step's next link read. In cancel-resting mode own-group
-orders are skipped and every other order's visible and hidden quantity is
-counted. In cancel-aggressor, cancel-both and decrement modes counting stops
-at the first own-group order, ahead of it only visible quantity counts, and
-a level's hidden quantity is added only after the whole level has shown no
-own-group order. Sums have QtyW + SlotW + 1 bits and saturate at the needed
-quantity. When the sum is reached the fill sequence starts from the best
-tick, and when the scan runs out a last op rejects the order, so a
-fill-or-kill order never executes in part.
+from the best level to the limit, as scan ops that write nothing and emit
+``ResStep``. Without self-trade prevention a scan op adds one level's
+visible and hidden quantity. With it, a scan op reads one order in priority
+order. In cancel-resting mode own-group orders are skipped and every other
+order's visible and hidden quantity is counted. In cancel-aggressor,
+cancel-both and decrement modes counting stops at the first own-group
+order, ahead of it only visible quantity counts, and a level's hidden
+quantity is added only after the whole level has shown no own-group order.
+Sums saturate at the needed quantity. When the sum is reached the fill
+sequence starts from the best tick, and when the scan runs out a last op
+rejects the order, so a fill-or-kill order never executes in part.
 
 4.5.7 Auction
 ~~~~~~~~~~~~~
 
-An auction message (the uncross that takes an instrument out of call, or an
-indicative request in call) runs as ordinary ops: scan steps, one record op
-and, for an uncross, uncross fills and a state op. Its first op finds the
-instrument in call at c1 and sets the next kind to a scan step. The running
-sums live in the message context and park with it.
-
-The crossed range runs from the best ask a to the best bid b. For a
-candidate tick p, the buy volume B(p) is the bid quantity at ticks at or
-above p and the sell volume S(p) the ask quantity at ticks at or below p,
-both inside the range. The executed volume is min(B, S) and the imbalance
-is the difference between B and S. The winner has the greatest volume,
+The auction unit (``crl_auction``) finds the uncross price. The candidates
+are every occupied level in the crossed range and every gap between two
+adjacent occupied levels. The winner has the greatest executed volume,
 then the least imbalance, then the tick nearest the reference price, and
 the lower tick on equal distance.
-The candidates are every occupied tick of the range and every gap between
-two adjacent occupied ticks, where B and S are constant. Within a gap the
-tick nearest the reference price, clamped into the gap, stands for it.
 
-A scan step covers the lowest and the highest tick not yet visited, which
-its predecessor found. It reads the bid and ask level entries of the low
-tick at c3 and c4 and of the high tick at c6 and c9 (two entries when the
-ticks are equal), and the bid and ask bitmap rows at c2 and c4. Their union,
-limited to the range, enters the low unit above the low tick and the high
-unit below the high tick at c6, and the results by c9 are the ticks of the
-next step. The scan has two passes, both walking from the two ends:
+An auction message (the uncross that takes an instrument out of call, or
+an indicative request in call) runs in ``crl_match_auction``. Its first op
+finds the instrument in call at c2 and hands the message over. The engine
+starts when the pipeline has drained and holds every slot until the
+message finishes or parks, so auction ops do not follow the op rules. A
+scan op drives the evaluator with two ticks and takes about 19 cycles, an
+uncross fill about 12, and a price in a gap about 32, through a 16-step
+serial divider. The scan ends with ``ResUncross``, and the volume is then
+executed in two sweeps at the uncross price, first down the buy side from
+the best bid and then up the sell side from the best ask. Once the volume
+is known, ``buy_above`` and ``sell_below`` of the auction context hold what
+each sweep has left to fill. A fill op takes the head order of the best
+level on its side for the smaller of its visible quantity and that
+remainder, through the same fill arithmetic as a continuous fill
+(``crl_match_fill``). An iceberg whose visible quantity is used up is
+therefore refilled and moved to the tail of its level in the same op. The
+engine writes the book top row at every op start from the best ticks it
+has read.
 
-1. The totals pass adds every bid into ``buy_total`` and every ask into
-   ``sell_total``.
-2. The evaluation pass keeps the asks below the low tick and the bids above
-   the high tick as running sums. At the low tick B is ``buy_total`` less
-   the bids below it, and S the asks below it plus its own asks. At the high
-   tick S is ``sell_total`` less the asks above it, and B the bids above it
-   plus its own bids. Each side evaluates its tick and the gap next to it on
-   the inner side, and a gap between the two ticks of one step is evaluated
-   once, by the low side. The evaluator (``crl_auction``) compares the
-   step's candidates with the best so far in the context over c11 to
-   c13.
-
-A pass ends when the two walks cross. Each step emits ``ResStep`` at c14
-with the best volume found so far, and all sums have QtyW + SlotW + 1 bits.
-The first op of the message captures a and b from its top row into the
-context, and a book that does not cross skips the scan.
-
-The record op is a known continuation, issued once the last step's record
-has left. It computes the uncross price as the instrument's base price plus
-the winning tick times the tick size, with a multiply at c1 and an add at
-c2, and emits ``ResUncross``, or ``ResIndicative`` for an indicative
-request, which ends there. The base price and tick size reach the book in
-the book message, which the front pipeline fills from the instrument's
-static row.
-
-The uncross executes the volume V as two sweeps at the uncross price. The
-buy sweep starts at the best bid and moves down, and the sell sweep then
-starts at the best ask and moves up, each in strict price-time priority
-until V is used up. An uncross fill is a fill op against one resting order,
-with V left in the context in place of the aggressor's quantity. It reports
-``ResAuctionFill`` to that order's session, sets the last trade price to
-the uncross price, and refills an iceberg to the tail of its level in the
-same op. A state op then writes the continuous state and emits
-``ResState``.
+Level totals reach the evaluator as 48-bit values, which only the large
+corner can exceed (more than 65,536 orders of the largest quantity on one
+level). An assertion in ``crl_match_auction`` flags that case.
 
 4.6 Reorder Buffer and Outputs
 ------------------------------
@@ -833,12 +606,16 @@ Array                                  Owner        Rows x bits          Accesse
 Order data                             order pool   65,536 x about 230   read, write per op
 Level next links                       order pool   65,536 x 17          up to 4 per op
 Level prev links                       order pool   65,536 x 17          up to 3 per op
-Session links, updated at retire       order pool   65,536 x 43          up to 3 per retired op
+Session next links                     order pool   65,536 x 25          a walker read every other
+                                                                         cycle, read, write per
+                                                                         retired op
+Session prev links                     order pool   65,536 x 18          read, up to 2 writes per
+                                                                         retired op
 Linked flag of each slot               order pool   65,536 x 1           read, write per retired op
 Free FIFO of returned slots            order pool   65,536 x 17          pop in front, push at retire
-Session list heads, updated at retire  order pool   1,024 x about 58     read, write per retired op
+Session list heads, updated at retire  order pool   1,024 x 57           read, write per retired op
 Book top rows (best bid, best ask)     match        256 x 24             read, write per op
-Level entries                          ladder       262,144 x about 150  read, write per op
+Level entries                          ladder       262,144 x about 157  read, write per op
 Occupancy bitmap, one row per side     ladder       512 x 512            read, write per op
 Instrument static and dynamic tables   instrument   256 x about 250      front read, book read, write
 Session ingress and risk settings      ingress,     1,024 each           one read-modify-write per
@@ -872,7 +649,7 @@ The latency target is 48 cycles from release to the first beat of the
 aggressor's execution report, for an order that fills one resting order on
 idle queues. The allocation is given below with the figures of the built
 units where one was measured. It leaves 8 cycles of margin. The book
-pipeline figure assumes the two-cycle arrays of section 4.5.
+pipeline figure assumes the two-cycle arrays of section 12.
 
 =====================================  ======  ========
 Section                                Plan    Built
@@ -1128,3 +905,491 @@ The model found the following:
   instrument reads the state before the halt.
 * Writing the trading state at release instead of in the op makes an older
   message still in flight see the new state.
+
+12 Two-Cycle Op Schedule
+========================
+
+At full size the order data, the links, the level entries and the bitmap
+rows cannot be read and used in one 1,876 ps cycle (design review, row T1),
+so the book pipeline is to read them with two cycles of latency in every
+build. The schedule below is the one that replaces the reservation table of
+section 4.5.1. It was reviewed before its RTL was written (design review,
+rows T7 to T11), and the fixes of that review are folded in where the
+section names them. The matching core of this release still runs the
+schedule of section 4.5. The RAM wrappers already take a read latency of one
+or two cycles, and the session lists use two.
+
+The matching core (``crl_match``) is a pipeline of ops. An op is one step
+of a message. It reads the instrument's rows, touches at most one resting
+order and one level entry (a scan step reads up to four), and emits at most
+one result record. A new op may enter every 4 cycles, in a slot counted by
+a free-running phase counter. The scheduler picks the op in the cycle
+before the slot and loads the stage register ``op_q[0]``, so the op's first
+cycle c0 already drives RAM addresses from a register. An op's last write
+is at c10, so at most three ops that write are in flight, and eight
+interleaved instruments reach one single-op message per 4 cycles. A scan
+step, which writes nothing, stays in flight to c14.
+``crl_match`` drives ``crl_order_pool``, ``crl_ladder`` and the instrument's
+dynamic table, which have no other client while the pipeline runs.
+
+The order data, the next and prev links, the level entries and the bitmap
+rows have a read latency of two cycles in every build. A read requested in
+cN returns its data from the wrapper's output register in cN+2. The
+instrument dynamic row and the book top row are small ``crl_ram_1r1w``
+arrays with a latency of one cycle.
+
+Five rules hold for every op:
+
+1. Every access to a single-ported array sits at a fixed offset from c0,
+   whatever the op kind, and the offsets of one array differ modulo 4. Two
+   ops issued a multiple of 4 cycles apart never meet on a port, so the
+   normal path has no arbitration and no stall. An assertion in
+   ``crl_match`` checks one request per port and cycle.
+2. Every address and write data comes from a register, or from a register
+   and one 2:1 mux. Each array port has its own address register, loaded
+   in the cycle before the access by the stage that owns that cycle.
+3. Ops on one instrument see the writes of the older ops of their message,
+   through the schedule or through the bypasses of section 12.3.
+4. Ops never write structures shared across instruments. Slot return and
+   session-list updates are made by the order pool from the retire stream.
+5. From an op's first read of instrument state (c0) to its last write (c10)
+   takes 10 cycles, inside the limit of 12.
+
+12.1 Reservation Table
+----------------------
+
+The offsets of every array are listed below, in cycles after c0, with their
+residues modulo 4 (reads / writes). Op kinds that do not need an access
+leave its cycle unused.
+
+=====================================  =======  ==============================  ======  ============
+Array                                  Latency  Reads                           Writes  Residues
+=====================================  =======  ==============================  ======  ============
+Instrument dynamic row, book top row   1        c0                              c10     0 / 2
+Order data                             2        c0 named, c6 head or cursor     c9      0, 2 / 1
+Level next links                       2        c0 named, c6 next of c6 order   c9      0, 2 / 1
+Level prev links                       2        c0 named                        c9      0 / 1
+Level entries                          2        c3, and c4, c6, c9 in a scan    c9      3, 0, 2, 1 / 1
+                                                step
+Occupancy bitmap row                   2        c2, c3 named, c4 second row     c9      2, 3, 0 / 1
+                                                of a scan step
+=====================================  =======  ==============================  ======  ============
+
+A named op (cancel, modify, walk cancel) takes its slot from the message or
+from the walker and reads the order row and both links at c0. A fill,
+sweep, uncross fill or pre-scan step by order reads the head of its level,
+or the cursor order of the context, at c6. The ops of a modify's new-order
+sequence also read the modified order's own row at c0 for the attributes it
+keeps, which the two residues allow. The session walker delivers the
+order's instrument with its slot, because the next session link carries
+it, so every op reads its instrument rows at c0.
+
+The work of a fill op is placed in its stages as listed below. The other op
+kinds use the same stages and leave out what they do not need.
+
+=====  ========================================================================
+Cycle  Work
+=====  ========================================================================
+c0     instrument rows read; named order row, next and prev link read
+c1     instrument rows arrive; a first op resolves its kind, side and tick
+       (reject, pre-scan step, fill, place, remainder)
+c2     bitmap row read of the side in ``op_q[2]``
+c3     level entry read; a named op reads the bitmap row of its row's side
+c4     bitmap row arrives and enters both find-first-set units
+c5     level entry arrives and is bypassed (section 12.3); the head slot is
+       loaded into the order and next port address registers
+c6     head order and its next link read; find-first-set result registered
+       (512 ticks or fewer)
+c7     find-first-set result registered (more than 512 ticks)
+c8     head order and next link arrive; fill, refill and self-trade
+       arithmetic, outcome
+c9     order, link, level and bitmap writes; result record to the reorder
+       buffer; outcome register of the context set
+c10    instrument dynamic row and book top row written
+c11    finish or park to the dispatcher
+=====  ========================================================================
+
+A named op's bitmap row arrives at c5 and its find-first-set runs from c6,
+with the result by c8 (512 ticks) or c9 (2,048 ticks), in time for its
+top-row write at c10. The find-first-set units take one input per cycle, so
+the c4 input of most ops and the c6 input of named ops and scan steps do not
+meet. The result record leaves at c9, except for a scan step, which emits it
+at c14. The two residues never meet, so at most one record leaves per
+cycle.
+
+The outcome of an op (its next op kind, the next tick, the remaining
+quantity) is computed at c8 and is known from c9. A continuation whose
+predecessor's outcome is known therefore takes the slot 12 cycles after its
+predecessor. A fill, sweep, pre-scan or uncross-fill continuation may be
+issued speculatively 4 or 8 cycles after its predecessor, and a scan step 8
+cycles after, because it needs both find-first-set results of its
+predecessor at its own c3.
+
+A speculative successor issued 4 cycles after its predecessor reads its
+level at c3, which is the predecessor's c7. Its tick comes through one 2:1
+mux. It keeps the predecessor's tick when the predecessor's level entry
+(registered at its c5) has a count above 1 or nonzero hidden quantity,
+because the head order then leaves the front of the queue or refills in
+place. Otherwise it takes the predecessor's find-first-set result, which is
+registered by the predecessor's c7 at every build. A pre-scan step by level
+always takes the find-first-set tick, and a pre-scan step by order keeps
+the tick until its predecessor has read the last order of the level. The
+successor is dropped at its own c5 (the predecessor's c9), before any write
+or record, when the
+predecessor's outcome ends the message, chooses another op kind, or moves
+to another tick than the one the successor read. A successor issued 8
+cycles after its predecessor takes its tick from the outcome register and
+is dropped at its c1 (c2 for a scan step, whose walks are compared at the
+predecessor's c9) when the outcome ends the message or chooses another op
+kind. The successor of a dropped op is dropped with it.
+
+A scan step writes nothing, so its fourth level read takes its own c9, the
+level write offset of every other kind. Its offsets c3, c4, c6 and c9 then
+cover the four residues without meeting any other op. Its last entry
+arrives at c11, and the step stays in flight to c14 with its own stages.
+Scan steps of one message are at least 8 cycles apart, so the reorder
+buffer head never has more than three ops in flight.
+
+12.2 Scheduler, Continuation and Credits
+----------------------------------------
+
+The core keeps three message contexts (``crl_match_sched``). A context
+holds the book message, the aggressor's attributes and the progress fields
+of ``crl_ctx_t``, and its op's outcome register updates it at c9 with the
+kind of the next op. Each slot goes to the first ready candidate with credit
+in this order:
+
+1. A continuation whose predecessor's outcome is known, 12 or more cycles
+   after the predecessor's c0. The reorder buffer head comes first, then
+   another running message that has issued fewer than two ops. A walk
+   cancel of a session mass cancel is ready 4 cycles after the previous
+   one, because the walker has read the list ahead.
+2. The dispatcher's offer: a resumed parked message that has become the
+   head, or a new message when a context is free.
+3. A speculative continuation, when nothing above is ready.
+
+A message that fills exactly one resting order is therefore one slot when
+other messages wait, and a sweep, walk or uncross running alone takes every
+slot. Auction scan steps and uncross fills are issued by the same scheduler
+as any other op and hold no slot outside it.
+
+An op issues only with credit for its record. A message that is not the
+reorder buffer head may have at most two records since issue or resume,
+which its own entry holds. The head issues only while ``result_stall`` is
+low, which the reorder buffer raises when its pass-through FIFO of 8 has
+fewer than 4 free places. The head has at most three ops in flight, so
+every record has a place, and ops in flight never stall. A slot without
+credit stays empty. A message that is not the head parks when its second op reaches c11
+without ending the message. Finish and park are raised in the last op's
+c11, one cycle after its last write, so the dispatcher frees an instrument
+only after its message's last write. The next message on that instrument
+can take the slot 16 cycles after the previous op when the dispatcher
+offers it by that op's c15.
+
+The book pipeline's share of the latency budget (section 6) runs from the
+issue handshake in the pick cycle before c0 to the record written into the
+reorder buffer at the end of c9. For an order that fills one resting order
+this is 11 cycles, against an allocation of 14.
+
+12.3 Bypasses
+-------------
+
+A read can meet a pending write only of an older op of the same message,
+because the dispatcher frees an instrument after the last write of its
+message. The writes of an op issued 12 or more cycles earlier have all
+landed by the reader's c0. The reader compares addresses with the pipeline
+registers of the ops issued 4 and 8 cycles before it, and never searches a
+RAM. A write in cycle w is seen by a read requested in cycle r when w < r.
+The cases are listed below, with cycles in the reader's frame.
+
+=========================  =========  ===============  ===============  ==========================================
+Read (reader's cycle)      Data       Writer 4 before  Writer 8 before  Bypass
+=========================  =========  ===============  ===============  ==========================================
+Instrument rows (c0)       c1         c6               c2               the op's copy snoops the write port from
+                                                                        c1 to c10 and takes every write to its
+                                                                        instrument
+Next and prev links,       c2         c5               c1               the op's copies snoop both link write
+named (c0)                                                              ports from c1 to c8 and take a write to
+                                                                        their own slot
+Level entry (c3)           c5         c5               c1               compare at c4, 2:1 mux at c5 against the
+                                                                        writer's c9 write register
+Bitmap row (c2, c3)        c4, c5     c5               c1               compare at c4, 2:1 mux at c5 against the
+                                                                        writer's c9 write register
+Order row, head (c6)       c8         c5               c1               none, the write has landed
+Next link, head (c6)       c8         c5               c1               none, the write has landed
+Order row, named (c0)      c2         c5               c1               none needed (below)
+=========================  =========  ===============  ===============  ==========================================
+
+An op uses the snooped instrument rows before c6 only where no older op of
+its message can change the field. A first op reads the trading state, the
+reference tick and the best opposite tick at c1, and no older op of its
+instrument is in flight. The new-order sequence of a modify follows its
+unlink as a known continuation, so the unlink's writes have landed. The
+remaining uses of the best bid and ask (the new best at c9, the start of
+the sells in an instrument sweep) come after c6.
+
+A bitmap row read at c2 runs its find-first-set before the bypass at c5.
+The only write it can miss is that of the op issued 4 cycles before on the
+same row, which changes only that op's own tick. A continuation searches
+beyond its own tick, away from its predecessor's, so its result is not
+affected. The bypassed row is what the op writes back at c9.
+
+No order row read meets a pending write. Every head read is at c6, after
+the c5 write of the op issued 4 cycles before. A named read at c0 can
+precede the writes of the ops issued 4 and 8 cycles before, but those are
+ops of the same message. Walk cancels of one session mass cancel each write
+only their own row, never the next walked slot. The ops of a modify's
+new-order sequence read the modified row, which only the unlink (a known
+predecessor, whose write has landed) and the final place write. A stale or
+mistaken ID can point into another instrument's row while an op writes it.
+The named-order check fails before and after that write, because the row is
+on another instrument or not in use, and the reject record takes no field
+from the row. An assertion checks that no named order read meets a pending
+order write of the same instrument.
+
+Every op that ends an order's life clears its in-use flag, so a modified
+order that fills completely leaves a dead row. A simulation-only shadow of
+the in-use flags in the order pool backs an assertion that no slot is
+returned to the free FIFO while its row is in use.
+
+12.4 Worked Cases
+-----------------
+
+The cases below give absolute cycles, with the older op W issued at 0 and
+the younger op R at 4 (or 8 where stated).
+
+*Sweep continuation.* A buy for 50 meets ask level 100 with H1 (visible 30)
+ahead of H2. W fills H1, and R is issued speculatively.
+
+=====  =======================================================================
+Cycle  Event
+=====  =======================================================================
+5      W's level entry arrives (head H1, count 2), so R keeps tick 100
+6      W reads H1 and next(H1) = H2
+7      R reads level 100 (c3) and gets the old entry
+8      W fills 30, removes H1, sets head H2 and count 1, remaining 20
+9      W writes H1, the level and ``ResFill``. R's level data arrives (c5)
+       and the address compare selects W's write register, head H2
+10     R reads H2 and next(H2) (c6); H1's write has landed
+12     R fills 20 and ends the message
+=====  =======================================================================
+
+*Cancels of neighbours.* A session mass cancel walks X and then Y, which
+follow each other in the queue A, X, Y, B of one level.
+
+=====  =======================================================================
+Cycle  Event
+=====  =======================================================================
+0      W reads X, next(X) = Y and prev(X) = A
+4      R reads Y, next(Y) = B and prev(Y) = X (c0)
+8      W computes next(A) = Y and prev(Y) = A and the level count
+9      W writes them. R's prev copy snoops the write to slot Y and takes A.
+       R's level entry arrives and takes W's write register
+12     R computes next(A) = B and prev(B) = A
+13     R writes them, and the queue is A, B
+=====  =======================================================================
+
+With R issued at 8, W's link writes at 9 are R's c1 and the same snoop
+takes them.
+
+*Level emptied while the message moves on.* A buy takes the last order H
+(count 1, hidden 0) at ask 100, and the next ask is 101.
+
+=====  =======================================================================
+Cycle  Event
+=====  =======================================================================
+4      W's ask row arrives (bits 100 and 101) and enters the find-first-set
+       above 100
+5      W's level entry has count 1 and no hidden quantity, so R takes the
+       find-first-set tick
+6      R reads the ask row (c2), which still has bit 100. W's result 101 is
+       registered (by 7 at 2,048 ticks)
+7      R reads level 101 (c3) through the 2:1 mux
+9      W clears bit 100 and writes the order and ``ResFill``. R's row copy
+       takes W's row. R's search above 101 is unchanged
+10     W writes best ask 101. R's top copy snoops it (c6)
+=====  =======================================================================
+
+*Mass cancel back on an instrument.* A session mass cancel reaches X on A
+(alone at the best bid 100), Y on B and Z on A (alone at 99, with W2 at 98),
+at 0, 4 and 8.
+
+=====  =======================================================================
+Cycle  Event
+=====  =======================================================================
+8      Z reads A's top row (c0) and sees best bid 100
+9      X clears bit 100 of A's bid row
+10     X writes best bid 99, and Z's copy snoops it (c2)
+11     Z reads A's bid row (c3), which has the cleared bit
+18     Z empties 99, finds 98 below it, and because its copy's best bid
+       equals its own tick, writes best bid 98
+=====  =======================================================================
+
+*Iceberg refilled during the uncross.* The buy sweep at uncross price 100
+has V = 60 left. Bid level 100 holds iceberg I (visible 10, hidden 40, peak
+10) ahead of J (visible 20).
+
+=====  =======================================================================
+Cycle  Event
+=====  =======================================================================
+5      W's level entry has count 2, so R keeps tick 100
+8      W fills 10 (V 50), refills I with 10 (hidden 30) and moves it to the
+       tail: head J, tail I, next(J) = I, prev(I) = J
+9      W writes I, the links, the level and ``ResAuctionFill`` with
+       ``refill``. R's level entry takes W's write register (head J)
+10     R reads J and next(J) = I, which has landed
+12     R fills 20 (V 30), removes J, head I, count 1, hidden 30
+13     The next uncross fill, issued at 8, keeps tick 100 because R's level
+       entry had count 2, takes R's level write at its c5 and reads I again
+       at 14, now at the head
+=====  =======================================================================
+
+12.5 Orders, Cancels and Mass Cancels
+-------------------------------------
+
+The first op of a new order reads the trading state, the reference tick and
+the best opposite tick at c0 and resolves at c1 into a reject (trading
+state, price band, post-only), a pre-scan step, a fill at the best opposite
+tick, a place at its limit, or the cancel of its remainder. Price bands are
+checked at the first op, and a market order stops at the band edge. Fills
+are at the resting order's price, except in an uncross.
+
+A cancel or modify checks the named order at c2, before any write: the slot
+is below NumOrders, the row is in use, and its instrument, generation and
+session equal the message's. Every failed check reports
+``RsnUnknownOrder``, and the reject record carries the ID named in the
+request and no field of the row. A modify that keeps the price and does not
+increase the quantity is one reduce op and keeps priority. A modify that
+changes the price or increases the quantity makes every check (trading
+state, band, post-only against the current best) in its first op, then
+unlinks the order, keeping its slot and ID, and runs the ordinary new-order
+sequence at the new price with the order's own attributes. Every op of that
+sequence reads the order's row at c0 as a named read for the attributes it
+keeps (side, post-only, time in force, self-trade mode and group, iceberg
+peak).
+
+A resting iceberg whose visible part is used up refills from its hidden
+quantity and moves to the tail of its level in the same fill op, and the
+fill reports one execute-and-replenish record. When it is alone at its
+level, the refill writes no link, because the ends of a queue come only
+from the level entry. Self-trade prevention acts on the head order at c8
+with the rules of the interface specification. An op that only cancels or
+reduces for self-trade prevention does not set the last trade price.
+
+A session's mass cancel walks the session list. The walker
+(``crl_match_walk``) reads the list head 10 or 11 cycles after issue and
+then follows the next links into a 4-entry FIFO, passing over orders of
+other instruments without an op. The session lists have a read latency of
+two cycles. The walker reads only in every other cycle, and the read data
+register of a link drives the address of the next read, so it visits one
+entry every 2 cycles. Every entry in the FIFO becomes one walk cancel, 4
+cycles per order, and the message ends with ``ResMassDone`` and the count.
+A walk of one instrument also spends 2 cycles on each entry it passes over.
+It keeps 4 cycles per cancelled order while at most one order of another
+instrument lies between two cancelled ones, and takes 2(k + 1) cycles per
+cancelled order when k lie between them.
+
+The admin mass cancel of an instrument sweeps its book, buys then
+sells, ticks upward, each level in queue order, one cancel of the level
+head per op. Its first op finds the lowest bid tick with the low unit over
+the whole row, and the sells start at the best ask of the op's top-row
+copy. Its speculative successor is never wrong about the tick,
+because a cancel always removes the head.
+
+12.6 Pre-Scan
+-------------
+
+FOK and minimum-quantity orders first run a pre-scan of available quantity
+from the best level to the limit, as pre-scan steps that write nothing and
+emit ``ResStep``. Without self-trade prevention a step adds one level's
+visible and hidden quantity, and its successor takes the next tick from its
+find-first-set result. With it, a step reads one order in priority order at
+c6, the level head or the cursor slot, and its successor takes the next
+slot from the step's next link read. In cancel-resting mode own-group
+orders are skipped and every other order's visible and hidden quantity is
+counted. In cancel-aggressor, cancel-both and decrement modes counting stops
+at the first own-group order, ahead of it only visible quantity counts, and
+a level's hidden quantity is added only after the whole level has shown no
+own-group order. Sums have QtyW + SlotW + 1 bits and saturate at the needed
+quantity. When the sum is reached the fill sequence starts from the best
+tick, and when the scan runs out a last op rejects the order, so a
+fill-or-kill order never executes in part.
+
+12.7 Auction
+------------
+
+An auction message (the uncross that takes an instrument out of call, or an
+indicative request in call) runs as ordinary ops: scan steps, one record op
+and, for an uncross, uncross fills and a state op. Its first op finds the
+instrument in call at c1 and sets the next kind to a scan step. The running
+sums live in the message context and park with it.
+
+The crossed range runs from the best ask a to the best bid b. For a
+candidate tick p, the buy volume B(p) is the bid quantity at ticks at or
+above p and the sell volume S(p) the ask quantity at ticks at or below p,
+both inside the range. The executed volume is min(B, S) and the imbalance
+is the difference between B and S. The winner has the greatest volume,
+then the least imbalance, then the tick nearest the reference price, and
+the lower tick on equal distance.
+The candidates are every occupied tick of the range and every gap between
+two adjacent occupied ticks, where B and S are constant. Within a gap the
+tick nearest the reference price, clamped into the gap, stands for it.
+
+A scan step covers the lowest and the highest tick not yet visited, which
+its predecessor found. It reads the bid and ask level entries of the low
+tick at c3 and c4 and of the high tick at c6 and c9 (two entries when the
+ticks are equal), and the bid and ask bitmap rows at c2 and c4. Their union,
+limited to the range, enters the low unit above the low tick and the high
+unit below the high tick at c6, and the results by c9 are the ticks of the
+next step. The scan has two passes, both walking from the two ends:
+
+1. The totals pass adds every bid into ``buy_total`` and every ask into
+   ``sell_total``.
+2. The evaluation pass keeps the asks below the low tick and the bids above
+   the high tick as running sums. At the low tick B is ``buy_total`` less
+   the bids below it, and S the asks below it plus its own asks. At the high
+   tick S is ``sell_total`` less the asks above it, and B the bids above it
+   plus its own bids. Each side evaluates its tick and the gap next to it on
+   the inner side, and a gap between the two ticks of one step is evaluated
+   once, by the low side. The evaluator (``crl_auction``) compares the
+   step's candidates with the best so far in the context over c11 to
+   c13.
+
+A pass ends when the two walks cross. Each step emits ``ResStep`` at c14
+with the best volume found so far, and all sums have QtyW + SlotW + 1 bits.
+The first op of the message captures a and b from its top row into the
+context, and a book that does not cross skips the scan.
+
+The record op is a known continuation, issued once the last step's record
+has left. It computes the uncross price as the instrument's base price plus
+the winning tick times the tick size, with a multiply at c1 and an add at
+c2, and emits ``ResUncross``, or ``ResIndicative`` for an indicative
+request, which ends there. The base price and tick size reach the book in
+the book message, which the front pipeline fills from the instrument's
+static row.
+
+The uncross executes the volume V as two sweeps at the uncross price. The
+buy sweep starts at the best bid and moves down, and the sell sweep then
+starts at the best ask and moves up, each in strict price-time priority
+until V is used up. An uncross fill is a fill op against one resting order,
+with V left in the context in place of the aggressor's quantity. It reports
+``ResAuctionFill`` to that order's session, sets the last trade price to
+the uncross price, and refills an iceberg to the tail of its level in the
+same op. A state op then writes the continuous state and emits
+``ResState``.
+
+The review of this schedule changed it in five places, which hold over the
+text above:
+
+* A scan step raises finish or park at c15, after its record and its
+  evaluation, and its context stays busy until then (row T7).
+* The uncross remainder has QtyW + SlotW + 1 bits. A fill takes the visible
+  quantity whenever the remainder's upper bits are set, and the full-width
+  subtract is at c9 (row T8).
+* On a 4-cycle speculative successor, hidden quantity keeps the tick only
+  for fills. A cancel keeps it only when the level count is above one
+  (row T9).
+* The session lists are read with two cycles, and the walker visits one
+  entry every 2 cycles (row T10, built in this release, section 12.5).
+* The scan context keeps four running sums of QtyW + SlotW + 1 bits, which
+  park with it (row T11).

@@ -168,7 +168,7 @@ a weakness found by review, with its reason.
 
 - The matching core still reads the order data, the links, the level
   entries and the bitmap rows in one cycle. The two-cycle reservation table
-  that full size needs (Corella-ME Architecture, section 4.5, design review
+  that full size needs (Corella-ME Architecture, section 12, design review
   rows T1 and T6 to T11) is specified and reviewed but not built in this
   release, and the RAM wrappers' read latency of two is tested only in the
   wrappers' own tests.
