@@ -354,8 +354,8 @@ the terms of section 1.
      - The RAM wrappers take a read latency of one or two cycles, and the
        op arrays are read with two. The reservation table is redrawn with
        bypasses by address.
-     - T1_TESTS
-     - T1_STATUS
+     - common_ram_1rw_array, common_ram_1rw_macro, common_ram_1r1w_array, common_ram_1r1w_macro (wrapper latency only)
+     - not covered yet, because the two-cycle schedule (Corella-ME Architecture, section 12) is not built in this release
    * - T2
      - Eight instruments with random sessions on two ports: every op emitted
        a four-beat feed event, so the feed ran at the book's rate and each
@@ -401,8 +401,8 @@ the terms of section 1.
        one, so the shipped schedule would never be placed and routed.
      - medium
      - The op arrays have a read latency of two cycles in every build.
-     - T6_TESTS
-     - T6_STATUS
+     - none
+     - not covered yet, because the two-cycle schedule (Corella-ME Architecture, section 12) is not built in this release
    * - T7
      - An uncross behind a long head sweep on another instrument: its scan
        step parked at c11 while its fourth level entry and its evaluation
@@ -411,8 +411,8 @@ the terms of section 1.
      - serious
      - A scan step raises finish or park at c15, and its context stays busy
        until then.
-     - T7_TESTS
-     - T7_STATUS
+     - none
+     - not covered yet, because the two-cycle schedule (Corella-ME Architecture, section 12) is not built in this release
    * - T8
      - Two buys and two sells of 2,200,000,000 crossing: the uncross volume
        of 4,400,000,000 was kept in the 32-bit aggressor quantity, so each
@@ -430,8 +430,8 @@ the terms of section 1.
      - medium
      - Hidden quantity keeps the tick only for fills. A cancel keeps it only
        when the level count is above one.
-     - T9_TESTS
-     - T9_STATUS
+     - none
+     - not covered yet, because the two-cycle schedule (Corella-ME Architecture, section 12) is not built in this release
    * - T10
      - A session mass cancel of one instrument in a session whose orders
        alternate between two instruments: two walker reads and three unlink
@@ -442,8 +442,8 @@ the terms of section 1.
      - Session next and prev links are two arrays with two-cycle reads. The
        walker owns the next array except for one write per unlink and walks
        at 2 cycles per visited entry.
-     - T10_TESTS
-     - T10_STATUS
+     - book_mass_session_gap1, book_mass_session_gap3, top_mass_cancel_session_rate, top_mass_cancel_one_inst_rate and their default and large rows
+     - covered, passes for the failing case; book_mass_session_gap3 fails (known issue), because a walk spends 2 cycles on every entry it passes over
    * - T11
      - Bids 99 x 10, 100 x 20, 101 x 100 and asks 99 x 100, 101 x 10: the
        evaluation pass kept two of the four running sums it needs, so the
@@ -451,5 +451,5 @@ the terms of section 1.
      - minor
      - The scan context keeps four running sums of QtyW plus SlotW plus one
        bits, parked with the context.
-     - T11_TESTS
-     - T11_STATUS
+     - none
+     - not covered yet, because the two-cycle schedule (Corella-ME Architecture, section 12) is not built in this release
