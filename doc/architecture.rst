@@ -431,19 +431,13 @@ not set the last trade price.
 ~~~~~~~~~~~~~~~~~~
 
 A session's mass cancel, for all its instruments or for one, walks the
-session list. The walker (``crl_match_walk``) reads the list head 10 or 11
-cycles after issue and then follows the next links into a 4-entry FIFO,
-passing over orders of other instruments without an op, because each next
-link carries the instrument of the order it names. The session lists have
-a read latency of two cycles. The walker reads only in every other cycle,
-and the read data register of a link drives the address of the next read,
-so it visits one entry every 2 cycles. Every entry in the FIFO becomes one
-cancel op, 4 cycles per order, and the message ends with ``ResMassDone`` and
-the count. Orders are cancelled in session-list order. A walk of one
-instrument also spends 2 cycles on each entry it passes over. It keeps 4
-cycles per cancelled order while at most one order of another instrument
-lies between two cancelled ones, and takes 2(k + 1) cycles per cancelled
-order when k lie between them.
+session list. A walker (``crl_match_walk``) starts 8 cycles after issue,
+reads the list head and then one next link per cycle into a 4-entry slot
+FIFO, and passes over orders of other instruments without an op, because
+each next link carries the instrument of the order it names. Every slot
+becomes one cancel op, 4 cycles per order, and the walker's reads hold the
+order pool's retire steps that use the same RAMs. The message ends with
+``ResMassDone`` and the count. Orders are cancelled in session-list order.
 
 The admin mass cancel of an instrument sweeps its book: buys then sells,
 ticks upward, each level in queue order. A first op finds the lowest bid
@@ -511,16 +505,11 @@ Retire hands each input record and its results to the journal writer and to
 the formatter, each behind its own FIFO, and stalls when either is full.
 
 The order pool takes its slot returns and session-list updates from the same
-retire stream. A list pass reads the list row and the order's next and prev
-links. Two cycles later it writes the predecessor's next link and the
-successor's prev link, addressed from the read data registers, and one
-cycle after that the list row and the order's own prev link. A beat with one
-pool task takes 4 cycles, and a beat that also frees a contra order on a
-list takes 8. A pass reads and writes the next links only in the cycles
-that the walker leaves free, so a walk and the unlinks of its own cancels
-never wait for each other. The last list write of a beat comes at most 9
-cycles after the pool accepts it, which the walker's wait before its head
-read covers.
+retire stream. A retire beat with two pool tasks takes 7 cycles and a beat
+with one takes 4. The pool returns a freed slot to the free FIFO up to 8
+cycles after it accepts the beat, so a session mass cancel waits 8 cycles
+before it reads the head of the session list. Session-list reads have a
+fixed latency of one cycle.
 
 The formatter turns each result into execution reports for the sessions
 involved, each sent on the session's bound port, and into at most one feed
@@ -606,11 +595,7 @@ Array                                  Owner        Rows x bits          Accesse
 Order data                             order pool   65,536 x about 230   read, write per op
 Level next links                       order pool   65,536 x 17          up to 4 per op
 Level prev links                       order pool   65,536 x 17          up to 3 per op
-Session next links                     order pool   65,536 x 25          a walker read every other
-                                                                         cycle, read, write per
-                                                                         retired op
-Session prev links                     order pool   65,536 x 18          read, up to 2 writes per
-                                                                         retired op
+Session links, updated at retire       order pool   65,536 x 43          up to 3 per retired op
 Linked flag of each slot               order pool   65,536 x 1           read, write per retired op
 Free FIFO of returned slots            order pool   65,536 x 17          pop in front, push at retire
 Session list heads, updated at retire  order pool   1,024 x 57           read, write per retired op
@@ -917,7 +902,7 @@ section 4.5.1. It was reviewed before its RTL was written (design review,
 rows T7 to T11), and the fixes of that review are folded in where the
 section names them. The matching core of this release still runs the
 schedule of section 4.5. The RAM wrappers already take a read latency of one
-or two cycles, and the session lists use two.
+or two cycles.
 
 The matching core (``crl_match``) is a pipeline of ops. An op is one step
 of a message. It reads the instrument's rows, touches at most one resting

@@ -442,8 +442,8 @@ the terms of section 1.
      - Session next and prev links are two arrays with two-cycle reads. The
        walker owns the next array except for one write per unlink and walks
        at 2 cycles per visited entry.
-     - book_mass_session_gap1, book_mass_session_gap3, top_mass_cancel_session_rate, top_mass_cancel_one_inst_rate and their default and large rows
-     - covered, passes for the failing case; book_mass_session_gap3 fails (known issue), because a walk spends 2 cycles on every entry it passes over
+     - book_mass_session_gap1, book_mass_session_gap3
+     - covered in part: book_mass_session_gap1 passes at 4.00 cycles per order, and book_mass_session_gap3 fails at 6.37 (known issue). The split two-cycle session links are not built in this release, because a first build took 8 cycles to retire a fill that frees a resting order on a list, which halved the rate of single-fill aggressors (top_review_p1), so the one-cycle pointer chase remains
    * - T11
      - Bids 99 x 10, 100 x 20, 101 x 100 and asks 99 x 100, 101 x 10: the
        evaluation pass kept two of the four running sums it needs, so the

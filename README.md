@@ -172,12 +172,16 @@ a weakness found by review, with its reason.
   rows T1 and T6 to T11) is specified and reviewed but not built in this
   release, and the RAM wrappers' read latency of two is tested only in the
   wrappers' own tests.
-- A session mass cancel of one instrument visits one list entry every 2
-  cycles, because the session lists are read with two cycles of latency. It
-  takes 2(k + 1) cycles per cancelled order when k orders of other
-  instruments lie between two cancelled ones in the session's list: 4.00
-  for k = 1 (book_mass_session_gap1) and 8.00 for k = 3
-  (book_mass_session_gap3, listed as known failing), against 4.
+- A session mass cancel of one instrument takes more than 4 cycles per
+  cancelled order when several orders of other instruments lie between two
+  cancelled ones in the session's list: 4.00 with one between them
+  (book_mass_session_gap1) and 6.37 with three (book_mass_session_gap3,
+  listed as known failing), because the walker's reads and the retire
+  path's list updates share the single-ported session links. The walker
+  follows one link per cycle through that array, which cannot meet
+  1,876 ps at full size. The fix of review row T10 (split next and prev
+  arrays read in two cycles) was built and taken out again, because it made
+  a fill that frees a resting order take 8 cycles at retire.
 - Auction ops hold the issue slot while they run: a scan step takes 19.0 to
   21.6 cycles and an uncross fill 12 to 13 (top_auction_rate), against the
   rule of at most 12 cycles per op and 4 per fill. A price in a gap is found
