@@ -148,9 +148,9 @@ a survivor, a baseline failure, a build error or a time-out fails. The
 mutants are deliberate test bugs applied to copies of the source
 (dv/mutants/crl_mutants.tsv). `.ci/run` installs what is missing (ccache
 included), runs the five targets and closes with one line that adds up their
-counts. A clean-clone run of `.ci/run` with an empty HOME took 14 minutes
-20 seconds on an 8-core machine (76 CPU-minutes) and ended with
-`383 passed, 0 failed`.
+counts. A clean-clone run of `.ci/run` with an empty HOME took 16 minutes
+51 seconds on an 8-core machine (98 CPU-minutes) and ended with
+`416 passed, 0 failed`.
 
 Outside CI: `make model` runs the two Murphi protocol models (needs rumur),
 `make mutants` runs and records every row of the mutant table,
@@ -206,7 +206,7 @@ a weakness found by review, with its reason.
   because the matching core no longer depends on the link RAM holding its
   read data, so the order pool's rows are left out of `make mutants-ci`
   until it gets a closing test or proof.
-- CI takes 76 CPU-minutes, so it is estimated at about 40 minutes on a
+- CI takes 98 CPU-minutes, so it is estimated at about 50 minutes on a
   2-core machine, past the half hour (not measured on such a machine).
 - `make coverage` is not part of CI, and no test-plan cover points exist yet.
 - Two proofs are bounded: release order at depth 16 and the reorder buffer
