@@ -570,8 +570,8 @@ because ``formal`` runs beside the others and the longest path through
 longest run (88 s). On 2 cores CI is estimated at 35 to 40 minutes, which
 is over the half hour.
 
-A later clean-clone run of ``.ci/run`` with an empty ``HOME``, on 8 cores
-with one other job running, took 16 minutes 51 seconds and 98 CPU-minutes
+A later clean-clone run of ``.ci/run`` with an empty ``HOME`` on 8 cores
+took 16 minutes 51 seconds and 98 CPU-minutes
 (``make test`` 533 s, ``formal`` 333 s, ``mutants-ci`` 286 s, ``elab``
 128 s, ``lint`` 64 s) and ended with ``416 passed, 0 failed``. The figures
 above were not taken again per target.
