@@ -269,47 +269,35 @@ has nowhere to put its third result (section 11.3).
 -----------------
 
 The matching core (``crl_match``) is a pipeline of ops. An op is one step
-of a message. It reads the instrument's rows, touches at most one resting
-order and one level entry (a scan step reads up to four), and emits at most
-one result record. A new op may enter every 4 cycles, in a slot counted by
-a free-running phase counter. The scheduler picks the op in the cycle
-before the slot and loads the stage register ``op_q[0]``, so the op's first
-cycle c0 already drives RAM addresses from a register. An op's last write
-is at c10, so at most three ops that write are in flight, and eight
-interleaved instruments reach one single-op message per 4 cycles. A scan
-step, which writes nothing, stays in flight to c14.
-``crl_match`` drives ``crl_order_pool``, ``crl_ladder`` and the instrument's
-dynamic table, which have no other client while the pipeline runs.
+of a message: it reads the instrument's rows, touches at most one resting
+order and one level entry, and emits at most one result record. A new op
+may enter every 4 cycles, in a slot cycle counted by a free-running phase
+counter, and an op's last access is at c9. Up to three ops of different
+messages are therefore in flight, and eight interleaved instruments reach
+one single-op message per 4 cycles. ``crl_match`` drives ``crl_order_pool``,
+``crl_ladder`` and the instrument's dynamic table, which have no other
+client while the pipeline runs.
 
-The order data, the next and prev links, the level entries and the bitmap
-rows have a read latency of two cycles in every build. A read requested in
-cN returns its data from the wrapper's output register in cN+2. The
-instrument dynamic row and the book top row are small ``crl_ram_1r1w``
-arrays with a latency of one cycle.
+Four rules hold for every op:
 
-Five rules hold for every op:
-
-1. Every access to a single-ported array sits at a fixed offset from c0,
-   whatever the op kind, and the offsets of one array differ modulo 4. Two
-   ops issued a multiple of 4 cycles apart never meet on a port, so the
-   normal path has no arbitration and no stall. An assertion in
-   ``crl_match`` checks one request per port and cycle.
-2. Every address and write data comes from a register, or from a register
-   and one 2:1 mux. Each array port has its own address register, loaded
-   in the cycle before the access by the stage that owns that cycle.
-3. Ops on one instrument see the writes of the older ops of their message,
-   through the schedule or through the bypasses of section 4.5.3.
-4. Ops never write structures shared across instruments. Slot return and
+1. Every single-ported RAM access sits at a fixed cycle offset from the
+   op's issue cycle c0, whatever the op kind, and the offsets of one port
+   differ modulo 4. Two ops issued a multiple of 4 cycles apart never meet
+   on a port, so the normal path has no arbitration and no stall. An
+   assertion in ``crl_match`` checks one request per port and cycle.
+2. Ops on one instrument see the previous op's writes, through the
+   schedule below or through the bypasses of section 4.5.3.
+3. Ops never write structures shared across instruments. Slot return and
    session-list updates are made by the order pool from the retire stream.
-5. From an op's first read of instrument state (c0) to its last write (c10)
-   takes 10 cycles, inside the limit of 12.
+4. From an op's first read of instrument state (c0) to its last write (c8)
+   takes 8 cycles, inside the limit of 12.
 
 4.5.1 Reservation Table
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The offsets of every array are listed below, in cycles after c0, with their
-residues modulo 4 (reads / writes). Op kinds that do not need an access
-leave its cycle unused.
+The offsets below are cycles after issue. A read requested in cycle cN
+returns its data in cN+1. Op kinds that do not need an access leave its
+cycle unused.
 
 =====================================  =======  ==============================  ======  ============
 Array                                  Latency  Reads                           Writes  Residues
@@ -419,23 +407,24 @@ never has more than three ops in flight.
 
 The core keeps three message contexts (``crl_match_sched``). A context
 holds the book message, the aggressor's attributes and the progress fields
-of ``crl_ctx_t``, and its op's outcome register updates it at c9 with the
-kind of the next op. Each slot goes to the first ready candidate with credit
-in this order:
+of ``crl_ctx_t``, and the youngest op of the message updates it at c7 with
+the kind of the next op. Each slot goes to the first ready candidate with
+credit in this order:
 
-1. A continuation whose predecessor's outcome is known, 12 or more cycles
-   after the predecessor's c0. The reorder buffer head comes first, then
-   another running message that has issued fewer than two ops. A walk
-   cancel of a session mass cancel is ready 4 cycles after the previous
-   one, because the walker has read the list ahead.
+1. A continuation whose predecessor's outcome is known, which is 8 or more
+   cycles after the predecessor's issue. The reorder buffer head comes
+   first, then another running message that has issued fewer than two ops.
 2. The dispatcher's offer: a resumed parked message that has become the
    head, or a new message when a context is free.
-3. A speculative continuation, when nothing above is ready.
+3. A speculative continuation, 4 cycles after a fill, sweep or scan step,
+   when nothing above is ready.
 
-A message that fills exactly one resting order is therefore one slot when
-other messages wait, and a sweep, walk or uncross running alone takes every
-slot. Auction scan steps and uncross fills are issued by the same scheduler
-as any other op and hold no slot outside it.
+A speculative op takes its tick at c3 through one 2:1 mux, from the
+predecessor's c7 outcome or from the context. It is dropped at c3, before
+any write, when the predecessor ended the message or chose another kind of
+next op (rest, cancel the remainder, end the walk). A message that fills
+exactly one resting order is therefore one slot, and a sweep or walk alone
+takes every slot.
 
 An op issues only with credit for its record. A message that is not the
 reorder buffer head may have at most two records since issue or resume,
@@ -460,39 +449,29 @@ this is 11 cycles, against an allocation of 14.
 4.5.3 Bypasses
 ~~~~~~~~~~~~~~
 
-A read can meet a pending write only of an older op of the same message,
-because the dispatcher frees an instrument after the last write of its
-message. The writes of an op issued 12 or more cycles earlier have all
-landed by the reader's c0. The reader compares addresses with the pipeline
-registers of the ops issued 4 and 8 cycles before it, and never searches a
-RAM. A write in cycle w is seen by a read requested in cycle r when w < r.
-The cases are listed below, with cycles in the reader's frame.
+Every op keeps a copy of its instrument's dynamic row and top row from its
+read to its write at c8. While in flight it snoops the write port, and a
+write to its instrument replaces the copy. Writes land in age order, so the
+copy ends as the youngest value. This covers a session mass cancel that
+comes back to an instrument and every continuation. A named op reads next
+and prev of its slot at c2, and the op issued 4 cycles earlier writes its
+links at c7, which is the reader's c3. The reader compares its slot with
+those pending write addresses at c3 and takes the pending data on a match
+(two cancels of neighbours in one queue). Order rows, level entries and
+bitmap rows need no bypass, because the c6 writes of the op 4 cycles
+earlier land before the next op's c3 and c4 reads.
 
-=========================  =========  ===============  ===============  ==========================================
-Read (reader's cycle)      Data       Writer 4 before  Writer 8 before  Bypass
-=========================  =========  ===============  ===============  ==========================================
-Instrument rows (c0)       c1         c6               c2               the op's copy snoops the write port from
-                                                                        c1 to c10 and takes every write to its
-                                                                        instrument
-Next and prev links,       c2         c5               c1               the op's copies snoop both link write
-named (c0)                                                              ports from c1 to c8 and take a write to
-                                                                        their own slot
-Level entry (c3)           c5         c5               c1               compare at c4, 2:1 mux at c5 against the
-                                                                        writer's c9 write register
-Bitmap row (c2, c3)        c4, c5     c5               c1               compare at c4, 2:1 mux at c5 against the
-                                                                        writer's c9 write register
-Order row, head (c6)       c8         c5               c1               none, the write has landed
-Next link, head (c6)       c8         c5               c1               none, the write has landed
-Order row, named (c0)      c2         c5               c1               none needed (below)
-=========================  =========  ===============  ===============  ==========================================
+A stale or mistaken ID can point into a row that another instrument's op
+is writing. The named-order check fails before and after that write,
+because the row is of another instrument or not in use, and the reject
+record takes no field from the row. Every op that ends an order's life
+clears its in-use flag, so a modified order that fills completely leaves a
+dead row. A simulation-only shadow of the in-use flags in the order pool
+backs an assertion that no slot is returned to the free FIFO while its row
+is in use.
 
-An op uses the snooped instrument rows before c6 only where no older op of
-its message can change the field. A first op reads the trading state, the
-reference tick and the best opposite tick at c1, and no older op of its
-instrument is in flight. The new-order sequence of a modify follows its
-unlink as a known continuation, so the unlink's writes have landed. The
-remaining uses of the best bid and ask (the new best at c9, the start of
-the sells in an instrument sweep) come after c6.
+4.5.4 Orders, Cancels and Modifies
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A bitmap row read at c2 runs its find-first-set before the bypass at c5.
 The only write it can miss is that of the op issued 4 cycles before on the
@@ -637,9 +616,7 @@ A resting iceberg whose visible part is used up refills from its hidden
 quantity and moves to the tail of its level in the same fill op, and the
 fill reports one execute-and-replenish record. When it is alone at its
 level, the refill writes no link, because the ends of a queue come only
-from the level entry. Self-trade prevention acts on the head order at c8
-with the rules of the interface specification. An op that only cancels or
-reduces for self-trade prevention does not set the last trade price.
+from the level entry (head, tail and count).
 
 A session's mass cancel walks the session list. The walker
 (``crl_match_walk``) reads the list head 10 or 11 cycles after issue and
@@ -666,20 +643,17 @@ only where the buys end and the sells begin.
 ~~~~~~~~~~~~~~
 
 FOK and minimum-quantity orders first run a pre-scan of available quantity
-from the best level to the limit, as pre-scan steps that write nothing and
-emit ``ResStep``. Without self-trade prevention a step adds one level's
-visible and hidden quantity, and its successor takes the next tick from its
-find-first-set result. With it, a step reads one order in priority order at
-c6, the level head or the cursor slot, and its successor takes the next
-slot from the step's next link read. In cancel-resting mode own-group
-orders are skipped and every other order's visible and hidden quantity is
-counted. In cancel-aggressor, cancel-both and decrement modes counting stops
-at the first own-group order, ahead of it only visible quantity counts, and
-a level's hidden quantity is added only after the whole level has shown no
-own-group order. Sums have QtyW + SlotW + 1 bits and saturate at the needed
-quantity. When the sum is reached the fill sequence starts from the best
-tick, and when the scan runs out a last op rejects the order, so a
-fill-or-kill order never executes in part.
+from the best level to the limit, as scan ops that write nothing and emit
+``ResStep``. Without self-trade prevention a scan op adds one level's
+visible and hidden quantity. With it, a scan op reads one order in priority
+order. In cancel-resting mode own-group orders are skipped and every other
+order's visible and hidden quantity is counted. In cancel-aggressor,
+cancel-both and decrement modes counting stops at the first own-group
+order, ahead of it only visible quantity counts, and a level's hidden
+quantity is added only after the whole level has shown no own-group order.
+Sums saturate at the needed quantity. When the sum is reached the fill
+sequence starts from the best tick, and when the scan runs out a last op
+rejects the order, so a fill-or-kill order never executes in part.
 
 4.5.7 Auction
 ~~~~~~~~~~~~~
@@ -866,9 +840,9 @@ Level prev links                       order pool   65,536 x 17          up to 3
 Session links, updated at retire       order pool   65,536 x 43          up to 3 per retired op
 Linked flag of each slot               order pool   65,536 x 1           read, write per retired op
 Free FIFO of returned slots            order pool   65,536 x 17          pop in front, push at retire
-Session list heads, updated at retire  order pool   1,024 x about 58     read, write per retired op
+Session list heads, updated at retire  order pool   1,024 x 57           read, write per retired op
 Book top rows (best bid, best ask)     match        256 x 24             read, write per op
-Level entries                          ladder       262,144 x about 150  read, write per op
+Level entries                          ladder       262,144 x about 157  read, write per op
 Occupancy bitmap, one row per side     ladder       512 x 512            read, write per op
 Instrument static and dynamic tables   instrument   256 x about 250      front read, book read, write
 Session ingress and risk settings      ingress,     1,024 each           one read-modify-write per
@@ -902,7 +876,7 @@ The latency target is 48 cycles from release to the first beat of the
 aggressor's execution report, for an order that fills one resting order on
 idle queues. The allocation is given below with the figures of the built
 units where one was measured. It leaves 8 cycles of margin. The book
-pipeline figure assumes the two-cycle arrays of section 4.5.
+pipeline figure assumes the two-cycle arrays of section 12.
 
 =====================================  ======  ========
 Section                                Plan    Built

@@ -64,6 +64,8 @@ module crl_risk #(
     logic [TickW-1:0]  tick;
     logic [TickW-1:0]  band;
     logic [GroupW-1:0] group;
+    logic [PriceW-1:0] base_price;
+    logic [15:0]       tick_size;
   } verdict_t;
 
   function automatic logic is_config(logic [7:0] msg_type);
@@ -175,7 +177,9 @@ module crl_risk #(
       .out_reason_o         (check_reason),
       .out_tick_o           (check_verdict.tick),
       .out_band_o           (check_verdict.band),
-      .out_group_o          (check_verdict.group)
+      .out_group_o          (check_verdict.group),
+      .out_base_price_o     (check_verdict.base_price),
+      .out_tick_size_o      (check_verdict.tick_size)
   );
 
   assign check_verdict.reason = check_reason;
@@ -341,15 +345,19 @@ module crl_risk #(
         book.quantity = QtyW'(1);
       end
       MsgTradingState: begin
-        book.kind  = BkState;
-        book.state = crl_trade_state_e'(state_body.state);
+        book.kind       = BkState;
+        book.state      = crl_trade_state_e'(state_body.state);
+        book.base_price = verdict.base_price;
+        book.tick_size  = verdict.tick_size;
       end
       MsgRefPrice: begin
         book.kind  = BkRefPrice;
         book.price = ref_body.price;
       end
       MsgIndicative: begin
-        book.kind = BkIndicative;
+        book.kind       = BkIndicative;
+        book.base_price = verdict.base_price;
+        book.tick_size  = verdict.tick_size;
       end
       default: begin
         is_book = 1'b0;

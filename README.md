@@ -148,9 +148,9 @@ a survivor, a baseline failure, a build error or a time-out fails. The
 mutants are deliberate test bugs applied to copies of the source
 (dv/mutants/crl_mutants.tsv). `.ci/run` installs what is missing (ccache
 included), runs the five targets and closes with one line that adds up their
-counts. A clean-clone run of `.ci/run` with an empty HOME took 14 minutes
-20 seconds on an 8-core machine (76 CPU-minutes) and ended with
-`383 passed, 0 failed`.
+counts. A clean-clone run of `.ci/run` with an empty HOME took 16 minutes
+51 seconds on an 8-core machine (98 CPU-minutes) and ended with
+`416 passed, 0 failed`.
 
 Outside CI: `make model` runs the two Murphi protocol models (needs rumur),
 `make mutants` runs and records every row of the mutant table,
@@ -168,10 +168,20 @@ a weakness found by review, with its reason.
 
 - The matching core still reads the order data, the links, the level
   entries and the bitmap rows in one cycle. The two-cycle reservation table
-  that full size needs (Corella-ME Architecture, section 4.5, design review
+  that full size needs (Corella-ME Architecture, section 12, design review
   rows T1 and T6 to T11) is specified and reviewed but not built in this
   release, and the RAM wrappers' read latency of two is tested only in the
   wrappers' own tests.
+- A session mass cancel of one instrument takes more than 4 cycles per
+  cancelled order when several orders of other instruments lie between two
+  cancelled ones in the session's list: 4.00 with one between them
+  (book_mass_session_gap1) and 6.37 with three (book_mass_session_gap3,
+  listed as known failing), because the walker's reads and the retire
+  path's list updates share the single-ported session links. The walker
+  follows one link per cycle through that array, which cannot meet
+  1,876 ps at full size. The fix of review row T10 (split next and prev
+  arrays read in two cycles) was built and taken out again, because it made
+  a fill that frees a resting order take 8 cycles at retire.
 - Auction ops hold the issue slot while they run: a scan step takes 19.0 to
   21.6 cycles and an uncross fill 12 to 13 (top_auction_rate), against the
   rule of at most 12 cycles per op and 4 per fill. A price in a gap is found
@@ -196,7 +206,7 @@ a weakness found by review, with its reason.
   because the matching core no longer depends on the link RAM holding its
   read data, so the order pool's rows are left out of `make mutants-ci`
   until it gets a closing test or proof.
-- CI takes 76 CPU-minutes, so it is estimated at about 40 minutes on a
+- CI takes 98 CPU-minutes, so it is estimated at about 50 minutes on a
   2-core machine, past the half hour (not measured on such a machine).
 - `make coverage` is not part of CI, and no test-plan cover points exist yet.
 - Two proofs are bounded: release order at depth 16 and the reorder buffer
