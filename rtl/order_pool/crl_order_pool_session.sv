@@ -40,11 +40,12 @@ module crl_order_pool_session #(
   localparam int unsigned SlotBits = slot_w(Cfg);
   localparam int unsigned IdSlotBits = id_slot_w(Cfg);
   localparam int unsigned SessionBits = session_w(Cfg);
-  localparam int unsigned InstBits = inst_w(Cfg);
-  localparam int unsigned ListReadLatency = 2;
 
   typedef logic [SlotBits-1:0] slot_t;
   typedef logic [SessionBits-1:0] session_t;
+
+  localparam int unsigned InstBits = inst_w(Cfg);
+
   typedef logic [InstBits-1:0] inst_t;
 
   // A next link and the list head carry the instrument of the order they
@@ -56,11 +57,8 @@ module crl_order_pool_session #(
     inst_t instrument;
   } link_t;
 
-  // The list head keeps a prev entry with first set, so an unlink knows
-  // from the entry alone whether it has a predecessor to rewrite.
   typedef struct packed {
-    logic  linked;
-    logic  first;
+    logic  valid;
     slot_t slot;
   } back_t;
 
@@ -73,10 +71,9 @@ module crl_order_pool_session #(
 
   typedef enum logic [2:0] {
     StIdle,
-    StStart,
-    StWait,
-    StData,
-    StWrite
+    StRead,
+    StWriteLists,
+    StWriteSelf
   } state_e;
 
   typedef struct packed {
@@ -94,10 +91,11 @@ module crl_order_pool_session #(
   task_t contra_task;
   logic  order_task_valid;
   logic  contra_task_valid;
-  task_t first_task;
 
   logic  unused_inputs;
-  assign unused_inputs          = ^{retire_i, head_index_i, next_index_i};
+  assign unused_inputs = ^{retire_i, head_index_i, next_index_i};
+
+  task_t first_task;
 
   assign first_task             = order_task_valid ? order_task : contra_task;
 
@@ -114,73 +112,77 @@ module crl_order_pool_session #(
   assign contra_task.instrument = inst_t'(retire_i.result.instrument);
 
   // --------------------------------------------------------------------------
-  // Walker phase
-  // --------------------------------------------------------------------------
-
-  // The walker reads only in every other cycle, and a list pass keeps its
-  // reads and next-link writes to the cycles between. The phase is taken
-  // again from each head read of the walker, so the two sides cannot drift.
-  logic walker_cycle_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      walker_cycle_q <= 1'b0;
-    end else begin
-      walker_cycle_q <= head_read_i ? 1'b0 : !walker_cycle_q;
-    end
-  end
-
-  // --------------------------------------------------------------------------
   // Task sequencer
   // --------------------------------------------------------------------------
 
+  // The mass cancel walk reads the list RAMs with a fixed latency of one
+  // cycle, so any cycle with a walk read holds the sequencer in place. The
+  // latch step touches no RAM and always advances, so it never captures the
+  // walk's read data.
   state_e state_q;
   task_t  current_q;
   task_t  pending_q;
   logic   pending_valid_q;
-  logic   contra_linked_q;
+  logic   pending_short_q;
+  logic   fresh_q;
   logic   linked_rdata;
-  logic   issue;
-  logic   contra_pass;
+  logic   stall;
   logic   accept;
 
-  assign issue = (state_q == StStart) && !walker_cycle_q && !head_read_i && !next_read_i;
-  assign contra_pass = (state_q == StWrite) && pending_valid_q && contra_linked_q;
-  assign retire_ready_o = !walk_i && ((state_q == StIdle) || (state_q == StWrite && !contra_pass));
+  // The last step of an unlink writes only the prev RAM, which the walk never
+  // reads, so a walk read holds every other step only.
+  assign stall = (head_read_i | next_read_i) && !(state_q == StWriteSelf && !current_q.link);
+  assign retire_ready_o = (state_q == StIdle) && !walk_i && !stall;
   assign accept = retire_valid_i && retire_ready_o && (order_task_valid || contra_task_valid);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q         <= StIdle;
       pending_valid_q <= 1'b0;
-      contra_linked_q <= 1'b0;
+      pending_short_q <= 1'b0;
     end else begin
-      unique case (state_q)
-        StIdle:  if (accept) state_q <= StStart;
-        StStart: if (issue) state_q <= StWait;
-        StWait:  state_q <= StData;
-        StData:  state_q <= StWrite;
-        StWrite: state_q <= (accept || contra_pass) ? StStart : StIdle;
-        default: state_q <= StIdle;
-      endcase
-
-      if (accept) begin
-        pending_valid_q <= order_task_valid && contra_task_valid;
-      end else if (state_q == StWrite) begin
+      // A contra order that never rested is on no list: its slot goes back
+      // without a pass of its own.
+      if (fresh_q && pending_valid_q && !linked_rdata) begin
         pending_valid_q <= 1'b0;
+        pending_short_q <= 1'b1;
       end
-
-      if (state_q == StData) begin
-        contra_linked_q <= linked_rdata;
+      if (!stall) begin
+        unique case (state_q)
+          StIdle: begin
+            if (accept) begin
+              state_q         <= StWriteLists;
+              pending_valid_q <= order_task_valid && contra_task_valid;
+            end
+          end
+          StRead:       state_q <= StWriteLists;
+          StWriteLists: state_q <= StWriteSelf;
+          StWriteSelf: begin
+            state_q         <= pending_valid_q ? StRead : StIdle;
+            pending_valid_q <= 1'b0;
+            pending_short_q <= 1'b0;
+          end
+          default:      state_q <= StIdle;
+        endcase
       end
     end
   end
 
+  // The first cycle of a list pass takes the read data straight from the
+  // RAMs and keeps a copy, because a walk read may hold the pass after it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q <= 1'b0;
+    end else begin
+      fresh_q <= (accept || (state_q == StRead && !stall));
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (accept) begin
+    if (accept && !stall) begin
       current_q <= first_task;
       pending_q <= contra_task;
-    end else if (contra_pass) begin
+    end else if (state_q == StWriteSelf && pending_valid_q && !stall) begin
       current_q <= pending_q;
     end
   end
@@ -189,170 +191,154 @@ module crl_order_pool_session #(
   // List RAMs
   // --------------------------------------------------------------------------
 
-  slot_t    current_slot;
-  slot_t    pending_slot;
-  logic     head_req;
-  logic     head_we;
-  session_t head_addr;
-  list_t    head_wdata;
-  list_t    head_rdata;
-  logic     next_req;
-  logic     next_we;
-  slot_t    next_addr;
-  link_t    next_wdata;
-  link_t    next_rdata;
-  logic     prev_req;
-  logic     prev_we;
-  slot_t    prev_addr;
-  back_t    prev_wdata;
-  back_t    prev_rdata;
-  logic     linked_req;
-  logic     linked_we;
-  slot_t    linked_addr;
-  logic     linked_wdata;
+  slot_t current_slot;
+  logic head_req;
+  logic head_we;
+  logic [SessionBits-1:0] head_addr;
+  list_t head_wdata;
+  list_t head_rdata;
+  logic next_req;
+  logic next_we;
+  slot_t next_addr;
+  link_t next_wdata;
+  link_t next_rdata;
+  logic prev_req;
+  logic prev_we;
+  slot_t prev_addr;
+  back_t prev_wdata;
+  back_t prev_rdata;
 
-  list_t    list_d;
-  list_t    list_q;
-  logic     list_write_q;
-  logic     unlink_q;
-  logic     list_empty;
-  logic     unlink;
+  list_t list_q;
+  link_t self_next_q;
+  back_t self_prev_q;
+  list_t list_v;
+  link_t self_next_v;
+  back_t self_prev_v;
+  logic is_head;
+  logic is_tail;
 
   assign current_slot = slot_t'(current_q.id[IdSlotBits-1:0]);
-  assign pending_slot = slot_t'(pending_q.id[IdSlotBits-1:0]);
-  assign list_empty   = head_rdata.count == '0;
-  assign unlink       = !current_q.link && prev_rdata.linked;
-
-  // New list row, written one cycle after the read data arrives
-  always_comb begin
-    list_d = head_rdata;
-    if (current_q.link) begin
-      list_d.head            = list_empty ? current_slot : head_rdata.head;
-      list_d.head_instrument = list_empty ? current_q.instrument : head_rdata.head_instrument;
-      list_d.tail            = current_slot;
-      list_d.count           = head_rdata.count + 1'b1;
-    end else begin
-      list_d.head = prev_rdata.first ? next_rdata.slot : head_rdata.head;
-      list_d.head_instrument = prev_rdata.first ? next_rdata.instrument :
-                                                  head_rdata.head_instrument;
-      list_d.tail = next_rdata.valid ? head_rdata.tail : prev_rdata.slot;
-      list_d.count = head_rdata.count - 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      list_write_q <= 1'b0;
-      unlink_q     <= 1'b0;
-    end else if (state_q == StData) begin
-      list_write_q <= current_q.link || unlink;
-      unlink_q     <= unlink;
-    end
-  end
+  assign list_v       = fresh_q ? head_rdata : list_q;
+  assign self_next_v  = fresh_q ? next_rdata : self_next_q;
+  assign self_prev_v  = fresh_q ? prev_rdata : self_prev_q;
+  assign is_head      = list_v.head == current_slot;
+  assign is_tail      = !self_next_v.valid;
 
   always_ff @(posedge clk_i) begin
-    if (state_q == StData) begin
-      list_q <= list_d;
+    if (fresh_q) begin
+      list_q      <= head_rdata;
+      self_next_q <= next_rdata;
+      self_prev_q <= prev_rdata;
     end
   end
 
-  // Array requests
   always_comb begin
-    head_req     = 1'b0;
-    head_we      = 1'b0;
-    head_addr    = current_q.session;
-    head_wdata   = list_q;
-    next_req     = 1'b0;
-    next_we      = 1'b0;
-    next_addr    = current_slot;
-    next_wdata   = '0;
-    prev_req     = 1'b0;
-    prev_we      = 1'b0;
-    prev_addr    = current_slot;
-    prev_wdata   = '0;
-    linked_req   = 1'b0;
-    linked_we    = 1'b0;
-    linked_addr  = current_slot;
-    linked_wdata = current_q.link;
+    head_req   = 1'b0;
+    head_we    = 1'b0;
+    head_addr  = current_q.session;
+    head_wdata = list_v;
+    next_req   = 1'b0;
+    next_we    = 1'b0;
+    next_addr  = current_slot;
+    next_wdata = '0;
+    prev_req   = 1'b0;
+    prev_we    = 1'b0;
+    prev_addr  = current_slot;
+    prev_wdata = '0;
 
     if (walk_i) begin
-      head_req    = 32'(walk_index_i) < Cfg.NumSessions;
-      head_we     = 1'b1;
-      head_addr   = session_t'(walk_index_i);
-      head_wdata  = '0;
-      prev_req    = 32'(walk_index_i) < Cfg.NumOrders;
-      prev_we     = 1'b1;
-      prev_addr   = slot_t'(walk_index_i);
-      linked_req  = prev_req;
-      linked_we   = 1'b1;
-      linked_addr = slot_t'(walk_index_i);
-    end else begin
+      head_req   = 32'(walk_index_i) < Cfg.NumSessions;
+      head_we    = 1'b1;
+      head_addr  = session_t'(walk_index_i);
+      head_wdata = '0;
+      prev_req   = 32'(walk_index_i) < Cfg.NumOrders;
+      prev_we    = 1'b1;
+      prev_addr  = slot_t'(walk_index_i);
+      prev_wdata = '0;
+    end else if (!stall) begin
       unique case (state_q)
-        // Reads, and the empty next link of a new tail
-        StStart: begin
-          if (issue) begin
-            head_req    = 1'b1;
-            next_req    = 1'b1;
-            next_we     = current_q.link;
-            prev_req    = 1'b1;
-            linked_req  = pending_valid_q;
-            linked_addr = pending_slot;
-          end
+        // The first task of a beat reads in the cycle the beat is taken
+        StIdle: begin
+          head_req  = accept;
+          head_addr = first_task.session;
+          next_req  = accept;
+          next_addr = slot_t'(first_task.id[IdSlotBits-1:0]);
+          prev_req  = accept;
+          prev_addr = slot_t'(first_task.id[IdSlotBits-1:0]);
         end
 
-        // Neighbour links, addressed straight from the read data registers
-        StData: begin
+        StRead: begin
+          head_req = 1'b1;
+          next_req = 1'b1;
+          prev_req = 1'b1;
+        end
+
+        StWriteLists: begin
           if (current_q.link) begin
-            next_req   = !list_empty;
-            next_we    = 1'b1;
-            next_addr  = head_rdata.tail;
-            next_wdata = '{valid: 1'b1, slot: current_slot, instrument: current_q.instrument};
-            prev_req   = 1'b1;
-            prev_we    = 1'b1;
-            prev_wdata = '{linked: 1'b1, first: list_empty, slot: head_rdata.tail};
-          end else if (prev_rdata.linked) begin
-            next_req   = !prev_rdata.first;
-            next_we    = 1'b1;
-            next_addr  = prev_rdata.slot;
-            next_wdata = next_rdata;
-            prev_req   = next_rdata.valid;
-            prev_we    = 1'b1;
-            prev_addr  = next_rdata.slot;
-            prev_wdata = prev_rdata;
+            // Append as the new tail
+            head_req = 1'b1;
+            head_we = 1'b1;
+            head_wdata.head = (list_v.count == '0) ? current_slot : list_v.head;
+            head_wdata.head_instrument = (list_v.count == '0) ? current_q.instrument :
+                                         list_v.head_instrument;
+            head_wdata.tail = current_slot;
+            head_wdata.count = list_v.count + 1'b1;
+            next_req = 1'b1;
+            next_we = 1'b1;
+            next_wdata = '0;
+            prev_req = 1'b1;
+            prev_we = 1'b1;
+            prev_wdata = '{valid: 1'b1, slot: list_v.tail};
+          end else if (self_prev_v.valid) begin
+            // Unlink: list row, predecessor's next, successor's prev
+            head_req                   = 1'b1;
+            head_we                    = 1'b1;
+            head_wdata.head            = is_head ? self_next_v.slot : list_v.head;
+            head_wdata.head_instrument = is_head ? self_next_v.instrument : list_v.head_instrument;
+            head_wdata.tail            = is_tail ? self_prev_v.slot : list_v.tail;
+            head_wdata.count           = list_v.count - 1'b1;
+            next_req                   = !is_head;
+            next_we                    = 1'b1;
+            next_addr                  = self_prev_v.slot;
+            next_wdata                 = self_next_v;
+            prev_req                   = !is_tail;
+            prev_we                    = 1'b1;
+            prev_addr                  = self_next_v.slot;
+            prev_wdata                 = '{valid: 1'b1, slot: self_prev_v.slot};
           end
         end
 
-        // List row, own prev entry and linked flag
-        StWrite: begin
-          head_req   = list_write_q;
-          head_we    = 1'b1;
-          prev_req   = unlink_q;
-          prev_we    = 1'b1;
-          linked_req = list_write_q;
-          linked_we  = 1'b1;
+        StWriteSelf: begin
+          if (current_q.link) begin
+            next_req   = list_q.count != '0;
+            next_we    = 1'b1;
+            next_addr  = list_q.tail;
+            next_wdata = '{valid: 1'b1, slot: current_slot, instrument: current_q.instrument};
+          end else begin
+            prev_req   = self_prev_q.valid;
+            prev_we    = 1'b1;
+            prev_wdata = '0;
+          end
         end
 
         default: ;
       endcase
     end
 
-    // Walker reads
-    if (head_read_i) begin
-      head_req  = 1'b1;
+    // Walk reads take the head and next RAMs
+    if (!walk_i && (head_read_i || next_read_i)) begin
+      head_req  = head_read_i;
       head_we   = 1'b0;
       head_addr = session_t'(head_index_i);
-    end
-    if (next_read_i) begin
-      next_req  = 1'b1;
+      next_req  = next_read_i;
       next_we   = 1'b0;
       next_addr = slot_t'(next_index_i);
     end
   end
 
   crl_ram_1rw #(
-      .Depth      (Cfg.NumSessions),
-      .Width      ($bits(list_t)),
-      .ReadLatency(ListReadLatency)
+      .Depth(Cfg.NumSessions),
+      .Width($bits(list_t))
   ) u_head_ram (
       .clk_i  (clk_i),
       .req_i  (head_req),
@@ -363,9 +349,8 @@ module crl_order_pool_session #(
   );
 
   crl_ram_1rw #(
-      .Depth      (Cfg.NumOrders),
-      .Width      ($bits(link_t)),
-      .ReadLatency(ListReadLatency)
+      .Depth(Cfg.NumOrders),
+      .Width($bits(link_t))
   ) u_next_ram (
       .clk_i  (clk_i),
       .req_i  (next_req),
@@ -376,9 +361,8 @@ module crl_order_pool_session #(
   );
 
   crl_ram_1rw #(
-      .Depth      (Cfg.NumOrders),
-      .Width      ($bits(back_t)),
-      .ReadLatency(ListReadLatency)
+      .Depth(Cfg.NumOrders),
+      .Width($bits(back_t))
   ) u_prev_ram (
       .clk_i  (clk_i),
       .req_i  (prev_req),
@@ -386,21 +370,6 @@ module crl_order_pool_session #(
       .addr_i (prev_addr),
       .wdata_i(prev_wdata),
       .rdata_o(prev_rdata)
-  );
-
-  // A contra that left the book in the fill that freed it was never linked,
-  // so its slot goes back without a list pass of its own.
-  crl_ram_1rw #(
-      .Depth      (Cfg.NumOrders),
-      .Width      (1),
-      .ReadLatency(ListReadLatency)
-  ) u_linked_ram (
-      .clk_i  (clk_i),
-      .req_i  (linked_req),
-      .we_i   (linked_we),
-      .addr_i (linked_addr),
-      .wdata_i(linked_wdata),
-      .rdata_o(linked_rdata)
   );
 
   // --------------------------------------------------------------------------
@@ -415,10 +384,50 @@ module crl_order_pool_session #(
   assign next_instrument_o = InstW'(next_rdata.instrument);
 
   // Slots go back in record order: the order's slot in its list pass, then
-  // a contra that was never linked in the last cycle of that pass.
-  assign return_valid_o = ((state_q == StData) && !current_q.link) ||
-                          ((state_q == StWrite) && pending_valid_q && !contra_linked_q);
-  assign return_id_o = (state_q == StWrite) ? pending_q.id : current_q.id;
+  // a contra that never rested in the last cycle of that pass.
+  assign return_valid_o = !stall && (((state_q == StWriteLists) && !current_q.link) ||
+                                     ((state_q == StWriteSelf) && pending_short_q));
+  assign return_id_o = (state_q == StWriteSelf) ? pending_q.id : current_q.id;
+
+  // --------------------------------------------------------------------------
+  // Linked flag of every slot
+  // --------------------------------------------------------------------------
+
+  logic  linked_req;
+  logic  linked_we;
+  slot_t linked_addr;
+  logic  linked_wdata;
+
+  always_comb begin
+    linked_req   = 1'b0;
+    linked_we    = 1'b0;
+    linked_addr  = slot_t'(contra_task.id[IdSlotBits-1:0]);
+    linked_wdata = 1'b0;
+    if (walk_i) begin
+      linked_req  = 32'(walk_index_i) < Cfg.NumOrders;
+      linked_we   = 1'b1;
+      linked_addr = slot_t'(walk_index_i);
+    end else if (accept && order_task_valid && contra_task_valid) begin
+      linked_req = 1'b1;
+    end else if (state_q == StWriteSelf && !stall && (current_q.link || self_prev_q.valid)) begin
+      linked_req   = 1'b1;
+      linked_we    = 1'b1;
+      linked_addr  = current_slot;
+      linked_wdata = current_q.link;
+    end
+  end
+
+  crl_ram_1rw #(
+      .Depth(Cfg.NumOrders),
+      .Width(1)
+  ) u_linked_ram (
+      .clk_i  (clk_i),
+      .req_i  (linked_req),
+      .we_i   (linked_we),
+      .addr_i (linked_addr),
+      .wdata_i(linked_wdata),
+      .rdata_o(linked_rdata)
+  );
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -427,34 +436,15 @@ module crl_order_pool_session #(
 `ifndef SYNTHESIS
   a_link_not_linked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == StData && current_q.link |-> !prev_rdata.linked);
+      state_q == StWriteLists && !stall && current_q.link |-> !self_prev_v.valid);
 
   a_count_nonzero_on_unlink :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == StData && unlink |-> !list_empty);
-
-  a_first_is_head :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == StData && unlink |-> prev_rdata.first == (head_rdata.head == current_slot));
-
-  a_last_is_tail :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == StData && unlink |-> !next_rdata.valid == (head_rdata.tail == current_slot));
+      state_q == StWriteLists && !stall && !current_q.link && self_prev_v.valid
+      |-> list_v.count != '0);
 
   a_no_walk_read_during_init :
   assert property (@(posedge clk_i) disable iff (!rst_ni) walk_i |-> !(head_read_i || next_read_i));
-
-  // The walker reads the list head only after the pool has finished every
-  // older beat, which its settle time must cover.
-  a_walk_head_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) head_read_i |-> state_q == StIdle);
-
-  a_walk_next_phase :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      next_read_i |-> walker_cycle_q && state_q != StData);
-
-  a_contra_pass_unlinks :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) contra_pass |-> !pending_q.link);
 `endif
 
 endmodule
