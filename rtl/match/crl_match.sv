@@ -121,16 +121,18 @@ module crl_match #(
   typedef logic [Cfg.NumTicks-1:0] bits_t;
   typedef logic [CtxW-1:0] ctx_index_t;
 
-  function automatic bits_t tick_bit(input logic [TickW-1:0] tick);
-    return bits_t'(1) << tick;
-  endfunction
-
+  // One compare per bit, because a subtract over the whole row is a carry
+  // chain of NumTicks bits in front of the find-first-set
   function automatic bits_t above(input logic [TickW-1:0] tick);
-    return ~((tick_bit(tick) << 1) - bits_t'(1));
+    bits_t mask;
+    for (int unsigned i = 0; i < Cfg.NumTicks; i++) mask[i] = TickW'(i) > tick;
+    return mask;
   endfunction
 
   function automatic bits_t below(input logic [TickW-1:0] tick);
-    return tick_bit(tick) - bits_t'(1);
+    bits_t mask;
+    for (int unsigned i = 0; i < Cfg.NumTicks; i++) mask[i] = TickW'(i) < tick;
+    return mask;
   endfunction
 
   localparam logic [OrderIdW-1:0] SlotMask = OrderIdW'((64'd1 << IdSlotBits) - 64'd1);
