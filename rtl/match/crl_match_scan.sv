@@ -164,6 +164,39 @@ module crl_match_scan #(
   assign entry_buy   = (entry_side_i == SideBuy) ? entry_total : '0;
   assign entry_sell  = (entry_side_i == SideSell) ? entry_total : '0;
 
+  // The last entry's visible and hidden quantities go into the running sums
+  // through a carry-save stage, so c11 has one carry chain instead of two
+  logic entry_buy_taken;
+  logic entry_sell_taken;
+  sum_t entry_buy_visible;
+  sum_t entry_buy_hidden;
+  sum_t entry_sell_visible;
+  sum_t entry_sell_hidden;
+
+  assign entry_buy_taken    = entry_valid_i && entry_occupied_i && entry_side_i == SideBuy;
+  assign entry_sell_taken   = entry_valid_i && entry_occupied_i && entry_side_i == SideSell;
+  assign entry_buy_visible  = entry_buy_taken ? entry_visible_i : '0;
+  assign entry_buy_hidden   = entry_buy_taken ? entry_hidden_i : '0;
+  assign entry_sell_visible = entry_sell_taken ? entry_visible_i : '0;
+  assign entry_sell_hidden  = entry_sell_taken ? entry_hidden_i : '0;
+
+  function automatic sum_t add3(input sum_t a, input sum_t b, input sum_t c);
+    sum_t sum_bits;
+    sum_t carry_bits;
+    sum_bits   = a ^ b ^ c;
+    carry_bits = (a & b) | (a & c) | (b & c);
+    return sum_bits + (carry_bits << 1);
+  endfunction
+
+  // a - b - c is a + ~b + ~c + 2, with the 2 added in a second carry-save row
+  function automatic sum_t sub3(input sum_t a, input sum_t b, input sum_t c);
+    sum_t sum_bits;
+    sum_t carry_bits;
+    sum_bits   = a ^ ~b ^ ~c;
+    carry_bits = (a & ~b) | (a & ~c) | (~b & ~c);
+    return add3(sum_bits, carry_bits << 1, sum_t'(2));
+  endfunction
+
   // --------------------------------------------------------------------------
   // Low tick entries, c5 and c6
   // --------------------------------------------------------------------------
@@ -319,11 +352,11 @@ module crl_match_scan #(
 
 
   always_ff @(posedge clk_i) begin
-    buy_high_q[12]      <= buy_above_part_q[11] + entry_buy;
-    sell_high_gap_q     <= sell_high_gap_part_q[11] - entry_sell;
-    sell_above_q[12]    <= sell_above_part_q[11] + entry_sell;
-    buy_total_q[12]     <= buy_total_part_q[11] + entry_buy;
-    sell_total_q[12]    <= sell_total_part_q[11] + entry_sell;
+    buy_high_q[12]      <= add3(buy_above_part_q[11], entry_buy_visible, entry_buy_hidden);
+    sell_high_gap_q     <= sub3(sell_high_gap_part_q[11], entry_sell_visible, entry_sell_hidden);
+    sell_above_q[12]    <= add3(sell_above_part_q[11], entry_sell_visible, entry_sell_hidden);
+    buy_total_q[12]     <= add3(buy_total_part_q[11], entry_buy_visible, entry_buy_hidden);
+    sell_total_q[12]    <= add3(sell_total_part_q[11], entry_sell_visible, entry_sell_hidden);
     low_gap_product_q   <= product_t'(low_gap_tick_q[11]) * product_t'(step_q[11].size);
     high_gap_product_q  <= product_t'(high_gap_tick_q[11]) * product_t'(step_q[11].size);
     low_gap_distance_q  <= distance(low_gap_tick_q[11], step_q[11].ref_tick);
