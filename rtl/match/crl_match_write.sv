@@ -189,7 +189,7 @@ module crl_match_write #(
   logic            scan_by_order;
   logic            scan_level_end;
   logic [QtyW-1:0] scan_pending;
-  logic [    49:0] scan_total;
+  logic [LevelQtyW:0] scan_total;
   logic [QtyW-1:0] scan_sum;
   logic [QtyW-1:0] scan_count;
 
@@ -203,19 +203,19 @@ module crl_match_write #(
   assign scan_pending   = (op6.at_head ? '0 : prog6.filled) + (op6.own ? '0 : op6.row.hidden);
 
   always_comb begin
-    scan_total = 50'(prog6.scan_sum);
+    scan_total = (LevelQtyW+1)'(prog6.scan_sum);
     if (!scan_by_order) begin
-      scan_total = scan_total + 50'(op6.level.visible) + 50'(op6.level.hidden);
+      scan_total = scan_total + (LevelQtyW+1)'(op6.level.visible) + (LevelQtyW+1)'(op6.level.hidden);
     end else if (op6.agg.stp_mode == StpCancelResting) begin
       if (!op6.own) begin
-        scan_total = scan_total + 50'(op6.row.visible) + 50'(op6.row.hidden);
+        scan_total = scan_total + (LevelQtyW+1)'(op6.row.visible) + (LevelQtyW+1)'(op6.row.hidden);
       end
     end else if (!op6.own) begin
-      scan_total = scan_total + 50'(op6.row.visible) + (scan_level_end ? 50'(scan_pending) : 50'd0);
+      scan_total = scan_total + (LevelQtyW+1)'(op6.row.visible) + (scan_level_end ? (LevelQtyW+1)'(scan_pending) : '0);
     end
   end
 
-  assign scan_sum = (scan_total >= 50'(op6.agg.needed)) ? op6.agg.needed : scan_total[QtyW-1:0];
+  assign scan_sum = (scan_total >= (LevelQtyW+1)'(op6.agg.needed)) ? op6.agg.needed : scan_total[QtyW-1:0];
 
   // Which writes the op makes
   logic order_write6;
