@@ -407,22 +407,27 @@ never has more than three ops in flight.
 
 The core keeps three message contexts (``crl_match_sched``). A context
 holds the book message, the aggressor's attributes and the progress fields
-of ``crl_ctx_t``, and the youngest op of the message updates it at c7 with
+of ``crl_ctx_t``, and the youngest op of the message updates it at c8 with
 the kind of the next op. Each slot goes to the first ready candidate with
 credit in this order:
 
-1. A continuation whose predecessor's outcome is known, which is 8 or more
+1. A continuation whose predecessor's outcome is known, which is 12 or more
    cycles after the predecessor's issue. The reorder buffer head comes
    first, then another running message that has issued fewer than two ops.
 2. The dispatcher's offer: a resumed parked message that has become the
    head, or a new message when a context is free.
-3. A speculative continuation, 4 cycles after a fill, sweep or scan step,
-   when nothing above is ready.
+3. A speculative continuation, 4 or 8 cycles after a fill, sweep, pre-scan
+   or uncross-fill op, when nothing above is ready.
 
-A speculative op takes its tick at c3 through one 2:1 mux, from the
-predecessor's c7 outcome or from the context. It is dropped at c3, before
-any write, when the predecessor ended the message or chose another kind of
-next op (rest, cancel the remainder, end the walk). A message that fills
+A speculative op issued 4 cycles after its predecessor takes its tick at c3
+through one 2:1 mux, from the predecessor's level entry and find-first-set
+result at the predecessor's c7. One issued 8 cycles after takes its tick
+from the context. The op is dropped before any write, at its c5 when issued
+4 cycles after and at its c1 when issued 8 cycles after (the predecessor's
+c9 in both cases), when the predecessor ended the message or chose another
+kind of next op (rest, cancel the remainder, end the walk). An op issued 4
+cycles after is also dropped when the predecessor moved to another tick or
+side. A message that fills
 exactly one resting order is therefore one slot, and a sweep or walk alone
 takes every slot.
 
@@ -450,16 +455,21 @@ this is 11 cycles, against an allocation of 14.
 ~~~~~~~~~~~~~~
 
 Every op keeps a copy of its instrument's dynamic row and top row from its
-read to its write at c8. While in flight it snoops the write port, and a
+read to its write at c10. While in flight it snoops the write port, and a
 write to its instrument replaces the copy. Writes land in age order, so the
 copy ends as the youngest value. This covers a session mass cancel that
 comes back to an instrument and every continuation. A named op reads next
-and prev of its slot at c2, and the op issued 4 cycles earlier writes its
-links at c7, which is the reader's c3. The reader compares its slot with
-those pending write addresses at c3 and takes the pending data on a match
-(two cancels of neighbours in one queue). Order rows, level entries and
-bitmap rows need no bypass, because the c6 writes of the op 4 cycles
-earlier land before the next op's c3 and c4 reads.
+and prev of its slot at c0, and the data arrives at c2. The ops issued 8
+and 4 cycles earlier write their links at c9, which is the reader's c1 and
+c5. From c1 to c7 the reader compares its slot with the link write
+addresses and takes the write data on a match (two cancels of neighbours in
+one queue).
+
+The level entry read at c3 and the bitmap row read at c2 (c3 for a named
+op) miss the c9 writes of the op issued 4 cycles earlier, which come at the
+reader's c5. At c5 the reader compares its instrument, side and tick with
+that level write, and its instrument and side with that bitmap write, and
+takes the write data on a match. Order rows need no bypass (section 4.5.4).
 
 A stale or mistaken ID can point into a row that another instrument's op
 is writing. The named-order check fails before and after that write,
@@ -483,7 +493,8 @@ tick. That search is forced empty, because the sweep has cancelled every
 bid below its tick. The bypassed row is what the op writes back at c9.
 
 No order row read meets a pending write. Every head read is at c6, after
-the c5 write of the op issued 4 cycles before. A named read at c0 can
+the c9 write of the op issued 4 cycles before, which comes at the reader's
+c5. A named read at c0 can
 precede the writes of the ops issued 4 and 8 cycles before, but those are
 ops of the same message. Walk cancels of one session mass cancel each write
 only their own row, never the next walked slot. A stale or
@@ -498,7 +509,7 @@ order that fills completely leaves a dead row. A simulation-only shadow of
 the in-use flags in the order pool backs an assertion that no slot is
 returned to the free FIFO while its row is in use.
 
-4.5.4 Worked Cases
+4.5.5 Worked Cases
 ~~~~~~~~~~~~~~~~~~
 
 The cases below give absolute cycles, with the older op W issued at 0 and
@@ -510,9 +521,10 @@ ahead of H2. W fills H1, and R is issued speculatively.
 =====  =======================================================================
 Cycle  Event
 =====  =======================================================================
-5      W's level entry arrives (head H1, count 2), so R keeps tick 100
+5      W's level entry arrives (head H1, count 2)
 6      W reads H1 and next(H1) = H2
-7      R reads level 100 (c3) and gets the old entry
+7      R keeps tick 100, because W's entry has count 2, and reads level 100
+       (c3), which returns the old entry
 8      W fills 30, removes H1, sets head H2 and count 1, remaining 20
 9      W writes H1, the level and ``ResFill``. R's level data arrives (c5)
        and the address compare selects W's write register, head H2
@@ -546,11 +558,11 @@ Cycle  Event
 =====  =======================================================================
 4      W's ask row arrives (bits 100 and 101) and enters the find-first-set
        above 100
-5      W's level entry has count 1 and no hidden quantity, so R takes the
-       find-first-set tick
+5      W's level entry arrives with count 1 and no hidden quantity
 6      R reads the ask row (c2), which still has bit 100. W's result 101 is
        registered (by 7 at 2,048 ticks)
-7      R reads level 101 (c3) through the 2:1 mux
+7      R takes the find-first-set tick through the 2:1 mux and reads level
+       101 (c3)
 9      W clears bit 100 and writes the order and ``ResFill``. R's row copy
        takes W's row. R's search above 101 is unchanged
 10     W writes best ask 101. R's top copy snoops it (c6)
@@ -563,12 +575,15 @@ at 0, 4 and 8.
 =====  =======================================================================
 Cycle  Event
 =====  =======================================================================
-8      Z reads A's top row (c0) and sees best bid 100
+8      Z reads its order row (c0)
 9      X clears bit 100 of A's bid row
-10     X writes best bid 99, and Z's copy snoops it (c2)
-11     Z reads A's bid row (c3), which has the cleared bit
-18     Z empties 99, finds 98 below it, and because its copy's best bid
-       equals its own tick, writes best bid 98
+10     X writes best bid 99 while Z reads A's top row (c2) with the
+       instrument of its order row
+11     Z's top row arrives (c3) and takes X's write of the cycle before (best
+       bid 99). Z reads A's bid row (c3), which has the cleared bit
+16     Z empties 99, and its search below 99 gives 98 (by 17 at 2,048 ticks)
+18     Z writes best bid 98 (c10), because its copy's best bid equals its
+       own tick
 =====  =======================================================================
 
 *Iceberg refilled during the uncross.* The buy sweep at uncross price 100
@@ -578,7 +593,8 @@ has V = 60 left. Bid level 100 holds iceberg I (visible 10, hidden 40, peak
 =====  =======================================================================
 Cycle  Event
 =====  =======================================================================
-5      W's level entry has count 2, so R keeps tick 100
+5      W's level entry arrives with count 2
+7      R keeps tick 100 and reads level 100 (c3)
 8      W fills 10 (V 50), refills I with 10 (hidden 30) and moves it to the
        tail: head J, tail I, next(J) = I, prev(I) = J
 9      W writes I, the links, the level and ``ResAuctionFill`` with
@@ -590,7 +606,7 @@ Cycle  Event
        at 14, now at the head
 =====  =======================================================================
 
-4.5.5 Orders, Cancels and Mass Cancels
+4.5.6 Orders, Cancels and Mass Cancels
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The first op of a new order reads the trading state, the reference tick and
@@ -619,16 +635,17 @@ level, the refill writes no link, because the ends of a queue come only
 from the level entry (head, tail and count).
 
 A session's mass cancel walks the session list. The walker
-(``crl_match_walk``) reads the list head 10 or 11 cycles after issue and
-then follows the next links into a 4-entry FIFO, passing over orders of
+(``crl_match_walk``) reads the list head 11 cycles after the issue handshake
+and then follows the next links into a 4-entry FIFO, passing over orders of
 other instruments without an op. The session lists have a read latency of
-two cycles. The walker reads only in every other cycle, and the read data
-register of a link drives the address of the next read, so it visits one
-entry every 2 cycles. Every entry in the FIFO becomes one walk cancel, 4
+one cycle, and the next link of an entry is read in the cycle its own read
+returns, so the walker visits one entry per cycle while the FIFO has room.
+Walk reads take priority over the order pool's list passes at retire.
+Every entry in the FIFO becomes one walk cancel, 4
 cycles per order, and the message ends with ``ResMassDone`` and the count.
-A walk of one instrument also spends 2 cycles on each entry it passes over.
-It keeps 4 cycles per cancelled order while at most one order of another
-instrument lies between two cancelled ones, and takes 2(k + 1) cycles per
+A walk of one instrument also spends 1 cycle on each entry it passes over.
+It keeps 4 cycles per cancelled order while at most three orders of another
+instrument lie between two cancelled ones, and takes k + 1 cycles per
 cancelled order when k lie between them.
 
 The admin mass cancel of an instrument sweeps its book, buys then
@@ -639,7 +656,7 @@ copy. Its speculative successor keeps the tick while the level holds more
 than one order and otherwise takes the next occupied tick, so it is wrong
 only where the buys end and the sells begin.
 
-4.5.6 Pre-Scan
+4.5.7 Pre-Scan
 ~~~~~~~~~~~~~~
 
 FOK and minimum-quantity orders first run a pre-scan of available quantity
@@ -655,7 +672,7 @@ Sums saturate at the needed quantity. When the sum is reached the fill
 sequence starts from the best tick, and when the scan runs out a last op
 rejects the order, so a fill-or-kill order never executes in part.
 
-4.5.7 Auction
+4.5.8 Auction
 ~~~~~~~~~~~~~
 
 An auction message (the uncross that takes an instrument out of call, or an
