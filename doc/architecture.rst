@@ -272,7 +272,7 @@ The matching core (``crl_match``) is a pipeline of ops. An op is one step
 of a message: it reads the instrument's rows, touches at most one resting
 order and one level entry, and emits at most one result record. A new op
 may enter every 4 cycles, in a slot cycle counted by a free-running phase
-counter, and an op's last access is at c9. Up to three ops of different
+counter, and an op's last write is at c10. Up to three ops of different
 messages are therefore in flight, and eight interleaved instruments reach
 one single-op message per 4 cycles. ``crl_match`` drives ``crl_order_pool``,
 ``crl_ladder`` and the instrument's dynamic table, which have no other
@@ -289,14 +289,14 @@ Four rules hold for every op:
    schedule below or through the bypasses of section 4.5.3.
 3. Ops never write structures shared across instruments. Slot return and
    session-list updates are made by the order pool from the retire stream.
-4. From an op's first read of instrument state (c0) to its last write (c8)
-   takes 8 cycles, inside the limit of 12.
+4. From an op's first read of instrument state (c0) to its last write (c10)
+   takes 10 cycles, inside the limit of 12.
 
 4.5.1 Reservation Table
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The offsets below are cycles after issue. A read requested in cycle cN
-returns its data in cN+1. Op kinds that do not need an access leave its
+returns its data in cN plus the array's latency. Op kinds that do not need an access leave its
 cycle unused.
 
 =====================================  =======  ==============================  ======  ============
@@ -384,9 +384,8 @@ write or record, when the predecessor's outcome in the context ends the
 message, chooses another op kind, or moves to another tick or side than the
 one the successor read. A successor issued 8
 cycles after its predecessor takes its tick from the outcome register and
-is dropped at its c1 (c2 for a scan step, whose walks are compared at the
-predecessor's c9) when the outcome ends the message or chooses another op
-kind. The successor of a dropped op is dropped with it, and both give
+is dropped at its c1 when the outcome ends the message or chooses another
+op kind. Scan steps are never issued speculatively. The successor of a dropped op is dropped with it, and both give
 their places in the two-record credit back.
 
 A wrong guess costs 12 cycles for the op. It is wrong every time only where
@@ -759,16 +758,11 @@ Retire hands each input record and its results to the journal writer and to
 the formatter, each behind its own FIFO, and stalls when either is full.
 
 The order pool takes its slot returns and session-list updates from the same
-retire stream. A list pass reads the list row and the order's next and prev
-links. Two cycles later it writes the predecessor's next link and the
-successor's prev link, addressed from the read data registers, and one
-cycle after that the list row and the order's own prev link. A beat with one
-pool task takes 4 cycles, and a beat that also frees a contra order on a
-list takes 8. A pass reads and writes the next links only in the cycles
-that the walker leaves free, so a walk and the unlinks of its own cancels
-never wait for each other. The last list write of a beat comes at most 9
-cycles after the pool accepts it, which the walker's wait before its head
-read covers.
+retire stream. A retire beat with two pool tasks takes 7 cycles and a beat
+with one takes 4. The pool returns a freed slot to the free FIFO up to 8
+cycles after it accepts the beat, so a session mass cancel waits 8 cycles
+before it reads the head of the session list. Session-list reads have a
+fixed latency of one cycle.
 
 The formatter turns each result into execution reports for the sessions
 involved, each sent on the session's bound port, and into at most one feed
@@ -892,8 +886,9 @@ aggressor's, because one port carries one 32-byte report every 4 cycles.
 The latency target is 48 cycles from release to the first beat of the
 aggressor's execution report, for an order that fills one resting order on
 idle queues. The allocation is given below with the figures of the built
-units where one was measured. It leaves 8 cycles of margin. The book
-pipeline figure assumes the two-cycle arrays of section 12.
+units where one was counted. It leaves 8 cycles of margin. The book
+pipeline figure is counted from the reservation table of section 4.5.1, and
+the whole path is measured by ``top_latency``.
 
 =====================================  ======  ========
 Section                                Plan    Built
@@ -901,7 +896,7 @@ Section                                Plan    Built
 Release to front pipeline              1
 Front pipeline                         12      12
 Window insert and issue                3       3
-Book pipeline to result record         14
+Book pipeline to result record         14      11
 Reorder buffer to formatter            3
 Formatter to first beat on the port    7       5
 Total                                  40
