@@ -224,17 +224,25 @@ module crl_engine #(
   logic                    ffs_high_found;
   logic [TickW-1:0]        ffs_high_index;
 
-  // Auction evaluator
-  logic                       auction_request;
-  logic                       auction_totals;
-  crl_auction_ctx_t           auction_ctx_out;
-  logic [TickW-1:0]           auction_ref_tick;
-  logic [1:0]                 auction_tick_valid;
-  logic [1:0][TickW-1:0]      auction_tick;
-  logic [1:0][47:0]           auction_buy_qty;
-  logic [1:0][47:0]           auction_sell_qty;
-  logic                       auction_valid;
-  crl_auction_ctx_t           auction_ctx_in;
+  // Auction unit
+  logic                    auction_request;
+  logic                    auction_totals;
+  logic [TickW-1:0]        auction_low_tick;
+  logic [TickW-1:0]        auction_high_tick;
+  logic                    auction_ref_valid;
+  logic [TickW-1:0]        auction_ref_tick;
+  logic [PriceW-1:0]       auction_base_price;
+  logic [15:0]             auction_tick_size;
+  logic                    auction_entry_valid;
+  crl_side_e               auction_entry_side;
+  logic                    auction_entry_occupied;
+  logic [QtyW+SlotW:0]     auction_entry_visible;
+  logic [QtyW+SlotW:0]     auction_entry_hidden;
+  crl_auction_ctx_t        auction_ctx_out;
+  logic [TickW-1:0]        auction_next_low;
+  logic [TickW-1:0]        auction_next_high;
+  logic                    auction_valid;
+  crl_auction_ctx_t        auction_ctx_in;
 
   // Retire goes to the formatter and the pool, each of which may stall it;
   // the listeners below take a beat once both have.
@@ -393,82 +401,90 @@ module crl_engine #(
   crl_match #(
     .Cfg(Cfg)
   ) u_match (
-    .clk_i               (clk_i),
-    .rst_ni              (rst_ni),
-    .issue_valid_i       (issue_valid),
-    .issue_ready_o       (issue_ready),
-    .issue_i             (issue),
-    .finish_valid_o      (finish_valid),
-    .finish_o            (finish),
-    .book_idle_o         (book_idle),
-    .rob_head_i          (rob_head),
-    .result_valid_o      (result_valid),
-    .result_o            (result),
-    .result_stall_i      (result_stall),
-    .dyn_read_o          (dyn_read),
-    .dyn_read_index_o    (dyn_read_index),
-    .dyn_read_data_i     (dyn_read_data),
-    .dyn_write_o         (dyn_write),
-    .dyn_write_index_o   (dyn_write_index),
-    .dyn_write_data_o    (dyn_write_data),
-    .order_req_o         (order_req),
-    .order_we_o          (order_we),
-    .order_addr_o        (order_addr),
-    .order_wdata_o       (order_wdata),
-    .order_rdata_i       (order_rdata),
-    .next_req_o          (next_req),
-    .next_we_o           (next_we),
-    .next_addr_o         (next_addr),
-    .next_wdata_o        (next_wdata),
-    .next_rdata_i        (next_rdata),
-    .prev_req_o          (prev_req),
-    .prev_we_o           (prev_we),
-    .prev_addr_o         (prev_addr),
-    .prev_wdata_o        (prev_wdata),
-    .prev_rdata_i        (prev_rdata),
-    .session_head_read_o (session_head_read),
-    .session_head_index_o(session_head_index),
-    .session_head_valid_i(session_head_valid),
-    .session_head_i      (session_head),
+    .clk_i                    (clk_i),
+    .rst_ni                   (rst_ni),
+    .issue_valid_i            (issue_valid),
+    .issue_ready_o            (issue_ready),
+    .issue_i                  (issue),
+    .finish_valid_o           (finish_valid),
+    .finish_o                 (finish),
+    .book_idle_o              (book_idle),
+    .rob_head_i               (rob_head),
+    .result_valid_o           (result_valid),
+    .result_o                 (result),
+    .result_stall_i           (result_stall),
+    .dyn_read_o               (dyn_read),
+    .dyn_read_index_o         (dyn_read_index),
+    .dyn_read_data_i          (dyn_read_data),
+    .dyn_write_o              (dyn_write),
+    .dyn_write_index_o        (dyn_write_index),
+    .dyn_write_data_o         (dyn_write_data),
+    .order_req_o              (order_req),
+    .order_we_o               (order_we),
+    .order_addr_o             (order_addr),
+    .order_wdata_o            (order_wdata),
+    .order_rdata_i            (order_rdata),
+    .next_req_o               (next_req),
+    .next_we_o                (next_we),
+    .next_addr_o              (next_addr),
+    .next_wdata_o             (next_wdata),
+    .next_rdata_i             (next_rdata),
+    .prev_req_o               (prev_req),
+    .prev_we_o                (prev_we),
+    .prev_addr_o              (prev_addr),
+    .prev_wdata_o             (prev_wdata),
+    .prev_rdata_i             (prev_rdata),
+    .session_head_read_o      (session_head_read),
+    .session_head_index_o     (session_head_index),
+    .session_head_valid_i     (session_head_valid),
+    .session_head_i           (session_head),
     .session_head_instrument_i(session_head_instrument),
-    .session_next_read_o (session_next_read),
-    .session_next_index_o(session_next_index),
-    .session_next_valid_i(session_next_valid),
-    .session_next_i      (session_next),
+    .session_next_read_o      (session_next_read),
+    .session_next_index_o     (session_next_index),
+    .session_next_valid_i     (session_next_valid),
+    .session_next_i           (session_next),
     .session_next_instrument_i(session_next_instrument),
-    .level_req_o         (level_req),
-    .level_we_o          (level_we),
-    .level_row_o         (level_row),
-    .level_tick_o        (level_tick),
-    .level_wdata_o       (level_wdata),
-    .level_rdata_i       (level_rdata),
-    .bitmap_read_o       (bitmap_read),
-    .bitmap_read_row_o   (bitmap_read_row),
-    .bitmap_read_data_i  (bitmap_read_data),
-    .bitmap_write_o      (bitmap_write),
-    .bitmap_write_row_o  (bitmap_write_row),
-    .bitmap_write_data_o (bitmap_write_data),
-    .ffs_low_valid_o     (ffs_low_request),
-    .ffs_low_bits_o      (ffs_low_bits),
-    .ffs_low_valid_i     (ffs_low_valid),
-    .ffs_low_found_i     (ffs_low_found),
-    .ffs_low_index_i     (ffs_low_index),
-    .ffs_high_valid_o    (ffs_high_request),
-    .ffs_high_bits_o     (ffs_high_bits),
-    .ffs_high_valid_i    (ffs_high_valid),
-    .ffs_high_found_i    (ffs_high_found),
-    .ffs_high_index_i    (ffs_high_index),
-    .auction_valid_o     (auction_request),
-    .auction_totals_o    (auction_totals),
-    .auction_ctx_o       (auction_ctx_out),
-    .auction_ref_tick_o  (auction_ref_tick),
-    .auction_tick_valid_o(auction_tick_valid),
-    .auction_tick_o      (auction_tick),
-    .auction_buy_qty_o   (auction_buy_qty),
-    .auction_sell_qty_o  (auction_sell_qty),
-    .auction_valid_i     (auction_valid),
-    .auction_ctx_i       (auction_ctx_in),
-    .events_o            (match_events)
+    .level_req_o              (level_req),
+    .level_we_o               (level_we),
+    .level_row_o              (level_row),
+    .level_tick_o             (level_tick),
+    .level_wdata_o            (level_wdata),
+    .level_rdata_i            (level_rdata),
+    .bitmap_read_o            (bitmap_read),
+    .bitmap_read_row_o        (bitmap_read_row),
+    .bitmap_read_data_i       (bitmap_read_data),
+    .bitmap_write_o           (bitmap_write),
+    .bitmap_write_row_o       (bitmap_write_row),
+    .bitmap_write_data_o      (bitmap_write_data),
+    .ffs_low_valid_o          (ffs_low_request),
+    .ffs_low_bits_o           (ffs_low_bits),
+    .ffs_low_valid_i          (ffs_low_valid),
+    .ffs_low_found_i          (ffs_low_found),
+    .ffs_low_index_i          (ffs_low_index),
+    .ffs_high_valid_o         (ffs_high_request),
+    .ffs_high_bits_o          (ffs_high_bits),
+    .ffs_high_valid_i         (ffs_high_valid),
+    .ffs_high_found_i         (ffs_high_found),
+    .ffs_high_index_i         (ffs_high_index),
+    .auction_step_valid_o     (auction_request),
+    .auction_totals_o         (auction_totals),
+    .auction_low_tick_o       (auction_low_tick),
+    .auction_high_tick_o      (auction_high_tick),
+    .auction_ref_valid_o      (auction_ref_valid),
+    .auction_ref_tick_o       (auction_ref_tick),
+    .auction_base_price_o     (auction_base_price),
+    .auction_tick_size_o      (auction_tick_size),
+    .auction_entry_valid_o    (auction_entry_valid),
+    .auction_entry_side_o     (auction_entry_side),
+    .auction_entry_occupied_o (auction_entry_occupied),
+    .auction_entry_visible_o  (auction_entry_visible),
+    .auction_entry_hidden_o   (auction_entry_hidden),
+    .auction_ctx_o            (auction_ctx_out),
+    .auction_next_low_o       (auction_next_low),
+    .auction_next_high_o      (auction_next_high),
+    .auction_step_valid_i     (auction_valid),
+    .auction_ctx_i            (auction_ctx_in),
+    .events_o                 (match_events)
   );
 
   crl_order_pool #(
@@ -543,18 +559,26 @@ module crl_engine #(
   crl_auction #(
     .Cfg(Cfg)
   ) u_auction (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .step_valid_i(auction_request),
-    .totals_i    (auction_totals),
-    .ctx_i       (auction_ctx_out),
-    .ref_tick_i  (auction_ref_tick),
-    .tick_valid_i(auction_tick_valid),
-    .tick_i      (auction_tick),
-    .buy_qty_i   (auction_buy_qty),
-    .sell_qty_i  (auction_sell_qty),
-    .step_valid_o(auction_valid),
-    .ctx_o       (auction_ctx_in)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .step_valid_i    (auction_request),
+    .totals_i        (auction_totals),
+    .low_tick_i      (auction_low_tick),
+    .high_tick_i     (auction_high_tick),
+    .ref_valid_i     (auction_ref_valid),
+    .ref_tick_i      (auction_ref_tick),
+    .base_price_i    (auction_base_price),
+    .tick_size_i     (auction_tick_size),
+    .entry_valid_i   (auction_entry_valid),
+    .entry_side_i    (auction_entry_side),
+    .entry_occupied_i(auction_entry_occupied),
+    .entry_visible_i (auction_entry_visible),
+    .entry_hidden_i  (auction_entry_hidden),
+    .ctx_i           (auction_ctx_out),
+    .next_low_i      (auction_next_low),
+    .next_high_i     (auction_next_high),
+    .step_valid_o    (auction_valid),
+    .ctx_o           (auction_ctx_in)
   );
 
   // --------------------------------------------------------------------------

@@ -126,7 +126,6 @@ package crl_pkg;
 
   localparam int unsigned MulLatency = 4;
   localparam int unsigned InstStaticLatency = 2;
-  localparam int unsigned AuctionLatency = 3;
   localparam int unsigned OpSlotCycles = 4;
 
   // Field value that selects every instrument of a session
@@ -605,10 +604,7 @@ package crl_pkg;
 
   // Running state of the crossed-range scan. Both passes walk in from the
   // two ends of the range, and every sum is QtyW + SlotW + 1 bits wide.
-  // started and cursor serve only the evaluator that the scan steps replace.
   typedef struct packed {
-    logic                started;
-    logic [TickW-1:0]    cursor;
     logic [QtyW+SlotW:0] buy_total;
     logic [QtyW+SlotW:0] sell_total;
     logic [QtyW+SlotW:0] buy_below;

@@ -1,6 +1,6 @@
 // ============================================================================
 // crl_auction.sv
-// Uncross price evaluation over scanned levels
+// Auction scan step datapath and uncross price pick
 // ============================================================================
 
 module crl_auction #(
@@ -9,247 +9,430 @@ module crl_auction #(
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                                                               step_valid_i,
-    input logic                                                               totals_i,
-    input crl_pkg::crl_auction_ctx_t                                          ctx_i,
-    input logic                      [crl_pkg::TickW-1:0]                     ref_tick_i,
-    input logic                      [               1:0]                     tick_valid_i,
-    input logic                      [               1:0][crl_pkg::TickW-1:0] tick_i,
-    input logic                      [               1:0][              47:0] buy_qty_i,
-    input logic                      [               1:0][              47:0] sell_qty_i,
+    // Step, c3 (after the last drop point)
+    input logic                       step_valid_i,  // c3, step kept
+    input logic                       totals_i,      // c3, totals pass
+    input logic [ crl_pkg::TickW-1:0] low_tick_i,    // c3, low tick
+    input logic [ crl_pkg::TickW-1:0] high_tick_i,   // c3, equals low for two entries
+    input logic                       ref_valid_i,   // c3, dynamic row
+    input logic [ crl_pkg::TickW-1:0] ref_tick_i,    // c3, dynamic row
+    input logic [crl_pkg::PriceW-1:0] base_price_i,  // c3, book message
+    input logic [               15:0] tick_size_i,   // c3, book message
 
-    output logic                      step_valid_o,
-    output crl_pkg::crl_auction_ctx_t ctx_o
+    // Level entries, c5 and c6 (low tick), c8 and c11 (high tick)
+    input logic entry_valid_i,  // c5, c6, c8, c11
+    input crl_pkg::crl_side_e entry_side_i,  // with entry_valid_i
+    input logic entry_occupied_i,  // with entry_valid_i, bitmap bit of the side
+    input logic [crl_pkg::QtyW+crl_pkg::SlotW:0] entry_visible_i,  // with entry_valid_i
+    input logic [crl_pkg::QtyW+crl_pkg::SlotW:0] entry_hidden_i,  // with entry_valid_i
+
+    // Running context and the next ticks of the walks
+    input crl_pkg::crl_auction_ctx_t ctx_i,  // c8, as the previous step left it
+    input logic [crl_pkg::TickW-1:0] next_low_i,  // c10, low unit result
+    input logic [crl_pkg::TickW-1:0] next_high_i,  // c10, high unit result
+
+    // Updated context with the best so far, c14
+    output logic                      step_valid_o,  // c14
+    output crl_pkg::crl_auction_ctx_t ctx_o          // c14
 );
 
   import crl_pkg::*;
 
-  localparam int unsigned QtyBits = QtyW + SlotW + 1;
-  localparam int unsigned NumCandidates = 4;
-  // The running best takes entry 0 of the final pick
-  localparam int unsigned NumEntries = NumCandidates + 1;
+  localparam int unsigned SumW = QtyW + SlotW + 1;
+  localparam int unsigned ProductW = TickW + 16;
 
-  typedef logic [QtyBits-1:0] qty_t;
+  typedef logic [SumW-1:0] sum_t;
   typedef logic [TickW-1:0] tick_t;
-  typedef logic [TickW:0] wide_tick_t;
+  typedef logic [PriceW-1:0] price_t;
+  typedef logic [ProductW-1:0] product_t;
 
-  // Candidate order is gap 0, tick 0, gap 1, tick 1, which is also price order
-  localparam int unsigned Gap0 = 0;
-  localparam int unsigned Point0 = 1;
-  localparam int unsigned Gap1 = 2;
-  localparam int unsigned Point1 = 3;
+  // Candidates in price order. The running best is entry 0 of the pick.
+  localparam int unsigned NumCandidates = 4;
+  localparam int unsigned NumEntries = NumCandidates + 1;
+  localparam int unsigned CandLow = 0;
+  localparam int unsigned CandLowGap = 1;
+  localparam int unsigned CandHighGap = 2;
+  localparam int unsigned CandHigh = 3;
 
-  function automatic tick_t nearest(tick_t reference, tick_t low, tick_t high);
-    if (reference < low) return low;
-    if (reference > high) return high;
-    return reference;
+  // Context fields carried to the pick at c13. The evaluation sums are not
+  // carried, because the totals pass leaves them at zero.
+  typedef struct packed {
+    sum_t   buy_total;
+    sum_t   sell_total;
+    logic   found;
+    tick_t  best_tick;
+    price_t best_price;
+    sum_t   best_volume;
+    sum_t   best_imbalance;
+  } kept_t;
+
+  typedef struct packed {
+    logic        totals;
+    logic        single;
+    tick_t       low;
+    tick_t       high;
+    tick_t       ref_tick;
+    price_t      base;
+    logic [15:0] size;
+  } step_t;
+
+  function automatic tick_t distance(tick_t first, tick_t second);
+    return (first > second) ? first - second : second - first;
   endfunction
 
-  function automatic tick_t distance(tick_t a, tick_t b);
-    return (a > b) ? a - b : b - a;
+  function automatic tick_t nearest(tick_t target, tick_t low, tick_t high);
+    if (target < low) return low;
+    if (target > high) return high;
+    return target;
   endfunction
 
+
   // --------------------------------------------------------------------------
-  // Stage 1: running sums and candidate ranges
+  // Step pipeline
   // --------------------------------------------------------------------------
 
-  qty_t                           buy0;
-  qty_t                           buy1;
-  qty_t                           sell0;
-  qty_t                           sell1;
-  logic                           eval0;
-  logic                           eval1;
-  tick_t                          cursor1;
-  logic                           started1;
-  wide_tick_t                     next0;
-  wide_tick_t                     next1;
+  logic  [13:4] valid_q;
+  step_t        step_q  [4:13];
+  step_t        step_d;
 
-  logic       [NumCandidates-1:0] present;
-  tick_t      [NumCandidates-1:0] low;
-  tick_t      [NumCandidates-1:0] high;
-  tick_t      [NumCandidates-1:0] point;
-
-  assign eval0           = tick_valid_i[0] & ~totals_i;
-  assign eval1           = tick_valid_i[1] & ~totals_i;
-  assign buy0            = tick_valid_i[0] ? qty_t'(buy_qty_i[0]) : '0;
-  assign buy1            = tick_valid_i[1] ? qty_t'(buy_qty_i[1]) : '0;
-  assign sell0           = eval0 ? qty_t'(sell_qty_i[0]) : '0;
-  assign sell1           = eval1 ? qty_t'(sell_qty_i[1]) : '0;
-
-  assign cursor1         = eval0 ? tick_i[0] : ctx_i.cursor;
-  assign started1        = ctx_i.started | eval0;
-  assign next0           = {1'b0, ctx_i.cursor} + 1'b1;
-  assign next1           = {1'b0, cursor1} + 1'b1;
-
-  assign present[Gap0]   = eval0 & ctx_i.started & ({1'b0, tick_i[0]} > next0);
-  assign low[Gap0]       = tick_t'(next0);
-  assign high[Gap0]      = tick_i[0] - 1'b1;
-  assign present[Point0] = eval0;
-  assign low[Point0]     = tick_i[0];
-  assign high[Point0]    = tick_i[0];
-  assign present[Gap1]   = eval1 & started1 & ({1'b0, tick_i[1]} > next1);
-  assign low[Gap1]       = tick_t'(next1);
-  assign high[Gap1]      = tick_i[1] - 1'b1;
-  assign present[Point1] = eval1;
-  assign low[Point1]     = tick_i[1];
-  assign high[Point1]    = tick_i[1];
-
-  for (genvar candidate = 0; candidate < NumCandidates; candidate++) begin : gen_point
-    assign point[candidate] = nearest(ref_tick_i, low[candidate], high[candidate]);
-  end
-
-  logic                                 s1_valid_q;
-  logic                                 s1_totals_q;
-  crl_auction_ctx_t                     s1_ctx_q;
-  qty_t                                 s1_sell_q;
-  qty_t                                 s1_sell_after0_q;
-  qty_t                                 s1_sell_after1_q;
-  qty_t                                 s1_buy_q;
-  qty_t                                 s1_buy_after0_q;
-  qty_t                                 s1_buy_after1_q;
-  qty_t                                 s1_buy_total_q;
-  logic             [NumCandidates-1:0] s1_present_q;
-  tick_t            [NumCandidates-1:0] s1_point_q;
-  tick_t            [NumCandidates-1:0] s1_distance_q;
-  tick_t                                s1_best_distance_q;
+  assign step_d = '{
+          totals: totals_i,
+          single: low_tick_i == high_tick_i,
+          low: low_tick_i,
+          high: high_tick_i,
+          ref_tick: ref_valid_i ? ref_tick_i : '0,
+          base: base_price_i,
+          size: tick_size_i
+      };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
+      valid_q <= '0;
     end else begin
-      s1_valid_q <= step_valid_i;
+      valid_q <= {valid_q[12:4], step_valid_i};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    s1_totals_q        <= totals_i;
-    s1_ctx_q           <= ctx_i;
-    s1_sell_q          <= ctx_i.sell_below;
-    s1_sell_after0_q   <= ctx_i.sell_below + sell0;
-    s1_sell_after1_q   <= ctx_i.sell_below + sell0 + sell1;
-    s1_buy_q           <= ctx_i.buy_above;
-    s1_buy_after0_q    <= ctx_i.buy_above - buy0;
-    s1_buy_after1_q    <= ctx_i.buy_above - buy0 - buy1;
-    s1_buy_total_q     <= ctx_i.buy_above + buy0 + buy1;
-    s1_present_q       <= present;
-    s1_point_q         <= point;
-    s1_best_distance_q <= distance(ctx_i.best_tick, ref_tick_i);
-    for (int candidate = 0; candidate < NumCandidates; candidate++) begin
-      s1_distance_q[candidate] <= distance(point[candidate], ref_tick_i);
-    end
-    if (!totals_i && (eval0 || eval1)) begin
-      s1_ctx_q.started <= 1'b1;
-      s1_ctx_q.cursor  <= eval1 ? tick_i[1] : tick_i[0];
+    step_q[4] <= step_d;
+    for (int cycle = 5; cycle <= 13; cycle++) begin
+      step_q[cycle] <= step_q[cycle-1];
     end
   end
 
   // --------------------------------------------------------------------------
-  // Stage 2: volume and imbalance per candidate
+  // Prices and distances of the low and high ticks, c4 and c5
   // --------------------------------------------------------------------------
 
-  qty_t [NumCandidates-1:0] candidate_buy;
-  qty_t [NumCandidates-1:0] candidate_sell;
-
-  assign candidate_buy[Gap0]    = s1_buy_q;
-  assign candidate_sell[Gap0]   = s1_sell_q;
-  assign candidate_buy[Point0]  = s1_buy_q;
-  assign candidate_sell[Point0] = s1_sell_after0_q;
-  assign candidate_buy[Gap1]    = s1_buy_after0_q;
-  assign candidate_sell[Gap1]   = s1_sell_after0_q;
-  assign candidate_buy[Point1]  = s1_buy_after0_q;
-  assign candidate_sell[Point1] = s1_sell_after1_q;
-
-  logic                                 s2_valid_q;
-  crl_auction_ctx_t                     s2_ctx_q;
-  logic             [NumCandidates-1:0] s2_present_q;
-  qty_t             [NumCandidates-1:0] s2_volume_q;
-  qty_t             [NumCandidates-1:0] s2_imbalance_q;
-  tick_t            [NumCandidates-1:0] s2_point_q;
-  tick_t            [NumCandidates-1:0] s2_distance_q;
-  tick_t                                s2_best_distance_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s2_valid_q <= 1'b0;
-    end else begin
-      s2_valid_q <= s1_valid_q;
-    end
-  end
+  product_t low_product_q;
+  product_t high_product_q;
+  tick_t    low_distance_q [5:13];
+  tick_t    high_distance_q[5:13];
+  price_t   low_price_q    [6:13];
+  price_t   high_price_q   [6:13];
 
   always_ff @(posedge clk_i) begin
-    s2_ctx_q           <= s1_ctx_q;
-    s2_point_q         <= s1_point_q;
-    s2_distance_q      <= s1_distance_q;
-    s2_best_distance_q <= s1_best_distance_q;
-    if (s1_totals_q) begin
-      s2_ctx_q.buy_above <= s1_buy_total_q;
-      s2_present_q       <= '0;
-    end else begin
-      s2_ctx_q.buy_above  <= s1_buy_after1_q;
-      s2_ctx_q.sell_below <= s1_sell_after1_q;
-      s2_present_q        <= s1_present_q;
+    low_product_q      <= product_t'(step_q[4].low) * product_t'(step_q[4].size);
+    high_product_q     <= product_t'(step_q[4].high) * product_t'(step_q[4].size);
+    low_distance_q[5]  <= distance(step_q[4].low, step_q[4].ref_tick);
+    high_distance_q[5] <= distance(step_q[4].high, step_q[4].ref_tick);
+    low_price_q[6]     <= step_q[5].base + price_t'(low_product_q);
+    high_price_q[6]    <= step_q[5].base + price_t'(high_product_q);
+    for (int cycle = 6; cycle <= 13; cycle++) begin
+      low_distance_q[cycle]  <= low_distance_q[cycle-1];
+      high_distance_q[cycle] <= high_distance_q[cycle-1];
     end
+    for (int cycle = 7; cycle <= 13; cycle++) begin
+      low_price_q[cycle]  <= low_price_q[cycle-1];
+      high_price_q[cycle] <= high_price_q[cycle-1];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Level entries
+  // --------------------------------------------------------------------------
+
+  // An unoccupied level's entry is stale, so its bitmap bit gates the total
+  sum_t entry_total;
+  sum_t entry_buy;
+  sum_t entry_sell;
+
+  assign entry_total = (entry_valid_i && entry_occupied_i) ? entry_visible_i + entry_hidden_i : '0;
+  assign entry_buy   = (entry_side_i == SideBuy) ? entry_total : '0;
+  assign entry_sell  = (entry_side_i == SideSell) ? entry_total : '0;
+
+  // --------------------------------------------------------------------------
+  // Low tick entries, c5 and c6
+  // --------------------------------------------------------------------------
+
+  sum_t      low_first_total_q;
+  crl_side_e low_first_side_q;
+  sum_t      low_buy_q         [7:9];
+  sum_t      low_sell_q        [7:9];
+
+  always_ff @(posedge clk_i) begin
+    low_first_total_q <= entry_total;
+    low_first_side_q  <= entry_side_i;
+    if (entry_side_i == SideBuy) begin
+      low_buy_q[7]  <= entry_total;
+      low_sell_q[7] <= low_first_total_q;
+    end else begin
+      low_buy_q[7]  <= low_first_total_q;
+      low_sell_q[7] <= entry_total;
+    end
+    for (int cycle = 8; cycle <= 9; cycle++) begin
+      low_buy_q[cycle]  <= low_buy_q[cycle-1];
+      low_sell_q[cycle] <= low_sell_q[cycle-1];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Context and the first entry of the high tick, c8
+  // --------------------------------------------------------------------------
+
+  crl_auction_ctx_t ctx_q;
+  kept_t            kept_q            [10:13];
+  sum_t             high_first_buy_q;
+  sum_t             high_first_sell_q;
+
+  always_ff @(posedge clk_i) begin
+    ctx_q <= ctx_i;
+    kept_q[10] <= '{
+        buy_total: ctx_q.buy_total,
+        sell_total: ctx_q.sell_total,
+        found: ctx_q.found,
+        best_tick: ctx_q.best_tick,
+        best_price: ctx_q.best_price,
+        best_volume: ctx_q.best_volume,
+        best_imbalance: ctx_q.best_imbalance
+    };
+    for (int cycle = 11; cycle <= 13; cycle++) begin
+      kept_q[cycle] <= kept_q[cycle-1];
+    end
+    high_first_buy_q  <= entry_buy;
+    high_first_sell_q <= entry_sell;
+  end
+
+  // --------------------------------------------------------------------------
+  // Sums from the context, c9
+  // --------------------------------------------------------------------------
+
+  // Partial sums of the high tick wait for its last entry
+  sum_t  buy_low_q           [10:12];
+  sum_t  buy_low_gap_q       [10:12];
+  sum_t  sell_low_q          [10:13];
+  sum_t  sell_high_q         [10:12];
+  sum_t  buy_below_q         [10:13];
+  sum_t  buy_above_part_q    [10:11];
+  sum_t  sell_above_part_q   [10:11];
+  sum_t  sell_high_gap_part_q[10:11];
+  sum_t  buy_total_part_q    [10:11];
+  sum_t  sell_total_part_q   [10:11];
+  tick_t best_distance_q     [10:13];
+
+  always_ff @(posedge clk_i) begin
+    buy_low_q[10]            <= ctx_q.buy_total - ctx_q.buy_below;
+    buy_low_gap_q[10]        <= ctx_q.buy_total - ctx_q.buy_below - low_buy_q[9];
+    sell_low_q[10]           <= ctx_q.sell_below + low_sell_q[9];
+    sell_high_q[10]          <= ctx_q.sell_total - ctx_q.sell_above;
+    buy_below_q[10]          <= ctx_q.buy_below + low_buy_q[9];
+    buy_above_part_q[10]     <= ctx_q.buy_above + high_first_buy_q;
+    sell_above_part_q[10]    <= ctx_q.sell_above + high_first_sell_q;
+    sell_high_gap_part_q[10] <= ctx_q.sell_total - ctx_q.sell_above - high_first_sell_q;
+    buy_total_part_q[10]     <= ctx_q.buy_total + low_buy_q[9] + high_first_buy_q;
+    sell_total_part_q[10]    <= ctx_q.sell_total + low_sell_q[9] + high_first_sell_q;
+    best_distance_q[10]      <= distance(ctx_q.best_tick, step_q[9].ref_tick);
+    buy_above_part_q[11]     <= buy_above_part_q[10];
+    sell_above_part_q[11]    <= sell_above_part_q[10];
+    sell_high_gap_part_q[11] <= sell_high_gap_part_q[10];
+    buy_total_part_q[11]     <= buy_total_part_q[10];
+    sell_total_part_q[11]    <= sell_total_part_q[10];
+    for (int cycle = 11; cycle <= 12; cycle++) begin
+      buy_low_q[cycle]     <= buy_low_q[cycle-1];
+      buy_low_gap_q[cycle] <= buy_low_gap_q[cycle-1];
+      sell_high_q[cycle]   <= sell_high_q[cycle-1];
+    end
+    for (int cycle = 11; cycle <= 13; cycle++) begin
+      sell_low_q[cycle]      <= sell_low_q[cycle-1];
+      buy_below_q[cycle]     <= buy_below_q[cycle-1];
+      best_distance_q[cycle] <= best_distance_q[cycle-1];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Gap ticks from the next ticks of the walks, c10
+  // --------------------------------------------------------------------------
+
+  // The low side owns the gap up to its next tick. The high side owns the gap
+  // down to its next tick only when that tick is not the low tick, because
+  // the low side has then taken the same gap.
+  tick_t low_next;
+  tick_t high_next;
+  logic  low_gap_live;
+  logic  high_gap_live;
+  logic  low_gap_present_q [11:13];
+  logic  high_gap_present_q[11:13];
+  tick_t low_gap_tick_q    [11:13];
+  tick_t high_gap_tick_q   [11:13];
+
+  assign low_next = step_q[10].low + 1'b1;
+  assign high_next = step_q[10].high - 1'b1;
+  assign low_gap_live = !step_q[10].single && next_low_i > low_next;
+  assign high_gap_live = !step_q[10].single && next_high_i != step_q[10].low &&
+                         next_high_i < high_next;
+
+  always_ff @(posedge clk_i) begin
+    low_gap_present_q[11]  <= !step_q[10].totals && low_gap_live;
+    high_gap_present_q[11] <= !step_q[10].totals && high_gap_live;
+    low_gap_tick_q[11]     <= nearest(step_q[10].ref_tick, low_next, next_low_i - 1'b1);
+    high_gap_tick_q[11]    <= nearest(step_q[10].ref_tick, next_high_i + 1'b1, high_next);
+    for (int cycle = 12; cycle <= 13; cycle++) begin
+      low_gap_present_q[cycle]  <= low_gap_present_q[cycle-1];
+      high_gap_present_q[cycle] <= high_gap_present_q[cycle-1];
+      low_gap_tick_q[cycle]     <= low_gap_tick_q[cycle-1];
+      high_gap_tick_q[cycle]    <= high_gap_tick_q[cycle-1];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Last entry and gap prices, c11 and c12
+  // --------------------------------------------------------------------------
+
+  sum_t     buy_high_q          [12:13];
+  sum_t     sell_high_gap_q;
+  sum_t     sell_above_q        [12:13];
+  sum_t     buy_total_q         [12:13];
+  sum_t     sell_total_q        [12:13];
+  product_t low_gap_product_q;
+  product_t high_gap_product_q;
+  tick_t    low_gap_distance_q;
+  tick_t    high_gap_distance_q;
+  price_t   low_gap_price_q;
+  price_t   high_gap_price_q;
+
+
+  always_ff @(posedge clk_i) begin
+    buy_high_q[12]      <= buy_above_part_q[11] + entry_buy;
+    sell_high_gap_q     <= sell_high_gap_part_q[11] - entry_sell;
+    sell_above_q[12]    <= sell_above_part_q[11] + entry_sell;
+    buy_total_q[12]     <= buy_total_part_q[11] + entry_buy;
+    sell_total_q[12]    <= sell_total_part_q[11] + entry_sell;
+    low_gap_product_q   <= product_t'(low_gap_tick_q[11]) * product_t'(step_q[11].size);
+    high_gap_product_q  <= product_t'(high_gap_tick_q[11]) * product_t'(step_q[11].size);
+    low_gap_distance_q  <= distance(low_gap_tick_q[11], step_q[11].ref_tick);
+    high_gap_distance_q <= distance(high_gap_tick_q[11], step_q[11].ref_tick);
+    low_gap_price_q     <= step_q[12].base + price_t'(low_gap_product_q);
+    high_gap_price_q    <= step_q[12].base + price_t'(high_gap_product_q);
+    buy_high_q[13]      <= buy_high_q[12];
+    sell_above_q[13]    <= sell_above_q[12];
+    buy_total_q[13]     <= buy_total_q[12];
+    sell_total_q[13]    <= sell_total_q[12];
+  end
+
+  // --------------------------------------------------------------------------
+  // Volume and imbalance per candidate, c12
+  // --------------------------------------------------------------------------
+
+  sum_t  [NumCandidates-1:0] buy;
+  sum_t  [NumCandidates-1:0] sell;
+  logic  [NumCandidates-1:0] present;
+  logic  [NumCandidates-1:0] present_q;
+  sum_t  [NumCandidates-1:0] volume_q;
+  sum_t  [NumCandidates-1:0] imbalance_q;
+  tick_t [NumCandidates-1:0] distance_q;
+
+  assign buy[CandLow]         = buy_low_q[12];
+  assign sell[CandLow]        = sell_low_q[12];
+  assign buy[CandLowGap]      = buy_low_gap_q[12];
+  assign sell[CandLowGap]     = sell_low_q[12];
+  assign buy[CandHighGap]     = buy_high_q[12];
+  assign sell[CandHighGap]    = sell_high_gap_q;
+  assign buy[CandHigh]        = buy_high_q[12];
+  assign sell[CandHigh]       = sell_high_q[12];
+
+  assign present[CandLow]     = !step_q[12].totals;
+  assign present[CandLowGap]  = low_gap_present_q[12];
+  assign present[CandHighGap] = high_gap_present_q[12];
+  assign present[CandHigh]    = !step_q[12].totals && !step_q[12].single;
+
+  always_ff @(posedge clk_i) begin
+    present_q               <= present;
+    distance_q[CandLow]     <= low_distance_q[12];
+    distance_q[CandLowGap]  <= low_gap_distance_q;
+    distance_q[CandHighGap] <= high_gap_distance_q;
+    distance_q[CandHigh]    <= high_distance_q[12];
     for (int candidate = 0; candidate < NumCandidates; candidate++) begin
-      if (candidate_buy[candidate] >= candidate_sell[candidate]) begin
-        s2_volume_q[candidate]    <= candidate_sell[candidate];
-        s2_imbalance_q[candidate] <= candidate_buy[candidate] - candidate_sell[candidate];
+      logic [SumW:0] buy_less_sell;
+      buy_less_sell = {1'b0, buy[candidate]} - {1'b0, sell[candidate]};
+      if (buy_less_sell[SumW]) begin
+        volume_q[candidate]    <= buy[candidate];
+        imbalance_q[candidate] <= sell[candidate] - buy[candidate];
       end else begin
-        s2_volume_q[candidate]    <= candidate_buy[candidate];
-        s2_imbalance_q[candidate] <= candidate_sell[candidate] - candidate_buy[candidate];
+        volume_q[candidate]    <= sell[candidate];
+        imbalance_q[candidate] <= buy_less_sell[SumW-1:0];
       end
     end
   end
 
   // --------------------------------------------------------------------------
-  // Stage 3: pick the best of the running best and four candidates
+  // Pick of the running best and four candidates, c13
   // --------------------------------------------------------------------------
 
-  // Every pair is compared at once and the entry that beats all others is
-  // taken, so the stage holds one 48-bit compare instead of a chain of four.
-  logic  [NumEntries-1:0] entry_live;
-  qty_t  [NumEntries-1:0] entry_volume;
-  qty_t  [NumEntries-1:0] entry_imbalance;
-  tick_t [NumEntries-1:0] entry_tick;
-  tick_t [NumEntries-1:0] entry_distance;
+  logic   [NumEntries-1:0] entry_live;
+  sum_t   [NumEntries-1:0] entry_volume;
+  sum_t   [NumEntries-1:0] entry_imbalance;
+  tick_t  [NumEntries-1:0] entry_distance;
+  tick_t  [NumEntries-1:0] entry_tick;
+  price_t [NumEntries-1:0] entry_price;
 
-  assign entry_live[0]      = s2_ctx_q.found;
-  assign entry_volume[0]    = s2_ctx_q.best_volume;
-  assign entry_imbalance[0] = s2_ctx_q.best_imbalance;
-  assign entry_tick[0]      = s2_ctx_q.best_tick;
-  assign entry_distance[0]  = s2_best_distance_q;
+  assign entry_live[0]      = kept_q[13].found;
+  assign entry_volume[0]    = kept_q[13].best_volume;
+  assign entry_imbalance[0] = kept_q[13].best_imbalance;
+  assign entry_distance[0]  = best_distance_q[13];
+  assign entry_tick[0]      = kept_q[13].best_tick;
+  assign entry_price[0]     = kept_q[13].best_price;
 
   for (genvar candidate = 0; candidate < NumCandidates; candidate++) begin : gen_entry
-    assign entry_live[candidate+1]      = s2_present_q[candidate] & (s2_volume_q[candidate] != '0);
-    assign entry_volume[candidate+1]    = s2_volume_q[candidate];
-    assign entry_imbalance[candidate+1] = s2_imbalance_q[candidate];
-    assign entry_tick[candidate+1]      = s2_point_q[candidate];
-    assign entry_distance[candidate+1]  = s2_distance_q[candidate];
+    assign entry_live[candidate+1]      = present_q[candidate] && volume_q[candidate] != '0;
+    assign entry_volume[candidate+1]    = volume_q[candidate];
+    assign entry_imbalance[candidate+1] = imbalance_q[candidate];
+    assign entry_distance[candidate+1]  = distance_q[candidate];
   end
 
+  assign entry_tick[CandLow+1]      = step_q[13].low;
+  assign entry_tick[CandLowGap+1]   = low_gap_tick_q[13];
+  assign entry_tick[CandHighGap+1]  = high_gap_tick_q[13];
+  assign entry_tick[CandHigh+1]     = step_q[13].high;
+  assign entry_price[CandLow+1]     = low_price_q[13];
+  assign entry_price[CandLowGap+1]  = low_gap_price_q;
+  assign entry_price[CandHighGap+1] = high_gap_price_q;
+  assign entry_price[CandHigh+1]    = high_price_q[13];
+
+  // Every pair is compared once and in parallel, so the stage holds one level
+  // of compares ahead of the select. No two entries share a tick.
   logic [NumEntries-1:0][NumEntries-1:0] beats;
   logic [NumEntries-1:0]                 winner;
 
   always_comb begin
     beats = '0;
     for (int first = 0; first < NumEntries; first++) begin
-      for (int second = 0; second < NumEntries; second++) begin
-        if (first != second) begin
-          beats[first][second] =
-              (entry_volume[first] > entry_volume[second]) |
-              ((entry_volume[first] == entry_volume[second]) &
-               ((entry_imbalance[first] < entry_imbalance[second]) |
-                ((entry_imbalance[first] == entry_imbalance[second]) &
-                 ((entry_distance[first] < entry_distance[second]) |
-                  ((entry_distance[first] == entry_distance[second]) &
-                   (entry_tick[first] < entry_tick[second]))))));
-        end
+      for (int second = first + 1; second < NumEntries; second++) begin
+        beats[first][second] =
+            (entry_volume[first] > entry_volume[second]) ||
+            ((entry_volume[first] == entry_volume[second]) &&
+             ((entry_imbalance[first] < entry_imbalance[second]) ||
+              ((entry_imbalance[first] == entry_imbalance[second]) &&
+               ((entry_distance[first] < entry_distance[second]) ||
+                ((entry_distance[first] == entry_distance[second]) &&
+                 (entry_tick[first] < entry_tick[second]))))));
+        beats[second][first] = !beats[first][second];
       end
     end
     for (int first = 0; first < NumEntries; first++) begin
       winner[first] = entry_live[first];
       for (int second = 0; second < NumEntries; second++) begin
         if (first != second) begin
-          winner[first] &= ~entry_live[second] | beats[first][second];
+          winner[first] &= !entry_live[second] || beats[first][second];
         end
       end
     end
@@ -258,22 +441,43 @@ module crl_auction #(
   crl_auction_ctx_t result;
 
   always_comb begin
-    result = s2_ctx_q;
-    result.found = |winner;
-    for (int entry = 0; entry < NumEntries; entry++) begin
-      if (winner[entry]) begin
-        result.best_volume    = entry_volume[entry];
-        result.best_imbalance = entry_imbalance[entry];
-        result.best_tick      = entry_tick[entry];
+    result                = '0;
+    result.buy_total      = kept_q[13].buy_total;
+    result.sell_total     = kept_q[13].sell_total;
+    result.found          = kept_q[13].found;
+    result.best_tick      = kept_q[13].best_tick;
+    result.best_price     = kept_q[13].best_price;
+    result.best_volume    = kept_q[13].best_volume;
+    result.best_imbalance = kept_q[13].best_imbalance;
+    if (step_q[13].totals) begin
+      result.buy_total  = buy_total_q[13];
+      result.sell_total = sell_total_q[13];
+    end else begin
+      result.buy_below  = buy_below_q[13];
+      result.sell_below = sell_low_q[13];
+      result.buy_above  = buy_high_q[13];
+      result.sell_above = sell_above_q[13];
+      result.found      = |winner;
+      for (int entry = 0; entry < NumEntries; entry++) begin
+        if (winner[entry]) begin
+          result.best_volume    = entry_volume[entry];
+          result.best_imbalance = entry_imbalance[entry];
+          result.best_tick      = entry_tick[entry];
+          result.best_price     = entry_price[entry];
+        end
       end
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Outputs, c14
+  // --------------------------------------------------------------------------
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       step_valid_o <= 1'b0;
     end else begin
-      step_valid_o <= s2_valid_q;
+      step_valid_o <= valid_q[13];
     end
   end
 
@@ -286,31 +490,42 @@ module crl_auction #(
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  localparam int unsigned Latency = 3;
+  logic entry_expected;
 
-  initial begin
-    assert (Latency == AuctionLatency)
-    else $fatal(1, "crl_auction: latency %0d differs from crl_pkg::AuctionLatency", Latency);
-  end
-
-  a_latency :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) step_valid_i |-> ##Latency step_valid_o);
-
-  a_ascending_ticks :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      step_valid_i && (&tick_valid_i) |-> tick_i[1] > tick_i[0]);
-
-  a_ascending_cursor :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      step_valid_i && !totals_i && ctx_i.started && tick_valid_i[0] |-> tick_i[0] > ctx_i.cursor);
+  assign entry_expected = valid_q[5] || valid_q[6] || (valid_q[8] && !step_q[8].single) ||
+                          (valid_q[11] && !step_q[11].single);
 
   a_tick_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      step_valid_i |-> (!tick_valid_i[0] || 32'(tick_i[0]) < Cfg.NumTicks) &&
-                       (!tick_valid_i[1] || 32'(tick_i[1]) < Cfg.NumTicks));
+      step_valid_i |-> 32'(low_tick_i) < Cfg.NumTicks && 32'(high_tick_i) < Cfg.NumTicks);
+
+  a_step_spacing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) step_valid_i |-> valid_q[6:4] == '0);
+
+  a_ticks_ordered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) step_valid_i |-> low_tick_i <= high_tick_i);
+
+  a_entry_slots :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) entry_valid_i == entry_expected);
+
+  a_entry_sides :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[6] |-> entry_side_i != low_first_side_q);
+
+  a_next_inside :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[10] && !step_q[10].single |->
+      next_low_i > step_q[10].low && next_low_i <= step_q[10].high &&
+      next_high_i < step_q[10].high && next_high_i >= step_q[10].low);
+
+  a_sums_inside_totals :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[13] && !step_q[13].totals |->
+      {1'b0, result.buy_below} + {1'b0, result.buy_above} <= {1'b0, result.buy_total} &&
+      {1'b0, result.sell_below} + {1'b0, result.sell_above} <= {1'b0, result.sell_total});
 
   a_one_winner :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s2_valid_q |-> $onehot0(winner));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[13] |-> $onehot0(winner));
 
   a_found_nonzero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

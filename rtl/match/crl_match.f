@@ -9,7 +9,6 @@ rtl/match/crl_match_write.sv
 rtl/match/crl_match_outcome.sv
 rtl/match/crl_match_exec.sv
 rtl/match/crl_match_best.sv
-rtl/match/crl_match_scan.sv
 rtl/match/crl_match_step.sv
 rtl/match/crl_match_ports.sv
 rtl/match/crl_match.sv

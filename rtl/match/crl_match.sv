@@ -94,17 +94,25 @@ module crl_match #(
     input  logic                      ffs_high_found_i,
     input  logic [crl_pkg::TickW-1:0] ffs_high_index_i,
 
-    // Auction evaluator
-    output logic                                                               auction_valid_o,
-    output logic                                                               auction_totals_o,
-    output crl_pkg::crl_auction_ctx_t                                          auction_ctx_o,
-    output logic                      [crl_pkg::TickW-1:0]                     auction_ref_tick_o,
-    output logic                      [               1:0]                     auction_tick_valid_o,
-    output logic                      [               1:0][crl_pkg::TickW-1:0] auction_tick_o,
-    output logic                      [               1:0][              47:0] auction_buy_qty_o,
-    output logic                      [               1:0][              47:0] auction_sell_qty_o,
-    input  logic                                                               auction_valid_i,
-    input  crl_pkg::crl_auction_ctx_t                                          auction_ctx_i,
+    // Auction unit
+    output logic                                      auction_step_valid_o,
+    output logic                                      auction_totals_o,
+    output logic                 [ crl_pkg::TickW-1:0] auction_low_tick_o,
+    output logic                 [ crl_pkg::TickW-1:0] auction_high_tick_o,
+    output logic                                      auction_ref_valid_o,
+    output logic                 [ crl_pkg::TickW-1:0] auction_ref_tick_o,
+    output logic                 [crl_pkg::PriceW-1:0] auction_base_price_o,
+    output logic                 [               15:0] auction_tick_size_o,
+    output logic                                      auction_entry_valid_o,
+    output crl_pkg::crl_side_e                        auction_entry_side_o,
+    output logic                                      auction_entry_occupied_o,
+    output logic [crl_pkg::QtyW+crl_pkg::SlotW:0]     auction_entry_visible_o,
+    output logic [crl_pkg::QtyW+crl_pkg::SlotW:0]     auction_entry_hidden_o,
+    output crl_pkg::crl_auction_ctx_t                 auction_ctx_o,
+    output logic                 [ crl_pkg::TickW-1:0] auction_next_low_o,
+    output logic                 [ crl_pkg::TickW-1:0] auction_next_high_o,
+    input  logic                                      auction_step_valid_i,
+    input  crl_pkg::crl_auction_ctx_t                 auction_ctx_i,
 
     output crl_pkg::crl_events_t events_o
 );
@@ -881,40 +889,50 @@ module crl_match #(
   crl_match_step #(
       .Cfg(Cfg)
   ) u_step (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .ctx_i        (ctx),
-      .op3_i        (op_q[3]),
-      .op5_i        (op_q[5]),
-      .op6_i        (op_q[6]),
-      .op8_i        (op_q[8]),
-      .op10_i       (op_q[10]),
-      .op11_i       (op_q[11]),
-      .bid_row5_i   (bits_q[5]),
-      .row_i        (bitmap_read_data_i),
-      .level_i      (level_rdata_i),
-      .update_o     (update_step),
-      .update_prog_o(step_prog),
-      .update_kind_o(step_kind),
-      .scan_valid_o (scan_valid),
-      .scan_ctx_o   (scan_ctx),
-      .scan_o       (scan_auction),
-      .busy_o       (scan_busy),
-      .result_o     (step_result),
-      .result_valid_o(step_done)
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .ctx_i                   (ctx),
+      .op3_i                   (op_q[3]),
+      .op5_i                   (op_q[5]),
+      .op6_i                   (op_q[6]),
+      .op8_i                   (op_q[8]),
+      .op10_i                  (op_q[10]),
+      .op11_i                  (op_q[11]),
+      .bid_row5_i              (bits_q[5]),
+      .row_i                   (bitmap_read_data_i),
+      .level_i                 (level_rdata_i),
+      .update_o                (update_step),
+      .update_prog_o           (step_prog),
+      .update_kind_o           (step_kind),
+      .auction_step_valid_o    (auction_step_valid_o),
+      .auction_totals_o        (auction_totals_o),
+      .auction_low_tick_o      (auction_low_tick_o),
+      .auction_high_tick_o     (auction_high_tick_o),
+      .auction_ref_valid_o     (auction_ref_valid_o),
+      .auction_ref_tick_o      (auction_ref_tick_o),
+      .auction_base_price_o    (auction_base_price_o),
+      .auction_tick_size_o     (auction_tick_size_o),
+      .auction_entry_valid_o   (auction_entry_valid_o),
+      .auction_entry_side_o    (auction_entry_side_o),
+      .auction_entry_occupied_o(auction_entry_occupied_o),
+      .auction_entry_visible_o (auction_entry_visible_o),
+      .auction_entry_hidden_o  (auction_entry_hidden_o),
+      .auction_ctx_o           (auction_ctx_o),
+      .auction_next_low_o      (auction_next_low_o),
+      .auction_next_high_o     (auction_next_high_o),
+      .auction_step_valid_i    (auction_step_valid_i),
+      .auction_ctx_i           (auction_ctx_i),
+      .scan_valid_o            (scan_valid),
+      .scan_ctx_o              (scan_ctx),
+      .scan_o                  (scan_auction),
+      .busy_o                  (scan_busy),
+      .result_o                (step_result),
+      .result_valid_o          (step_done)
   );
 
-  // The evaluator outside the core is not used
-  logic unused_evaluator;
-  assign unused_evaluator = ^{auction_valid_i, auction_ctx_i, ffs_low_valid_i, ffs_high_valid_i};
-  assign auction_valid_o      = 1'b0;
-  assign auction_totals_o     = 1'b0;
-  assign auction_ctx_o        = '0;
-  assign auction_ref_tick_o   = '0;
-  assign auction_tick_valid_o = '0;
-  assign auction_tick_o       = '0;
-  assign auction_buy_qty_o    = '0;
-  assign auction_sell_qty_o   = '0;
+  // The search units answer at a fixed latency, so their valid flags are not read
+  logic unused_ffs_valid;
+  assign unused_ffs_valid = ^{ffs_low_valid_i, ffs_high_valid_i};
 
   // ==========================================================================
   // Ports

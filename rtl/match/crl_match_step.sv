@@ -29,13 +29,35 @@ module crl_match_step #(
     output crl_pkg::crl_ctx_t       update_prog_o,
     output crl_match_pkg::op_kind_e update_kind_o,
 
+    // Step, level entries, running context and next ticks to the auction unit
+    output logic                                      auction_step_valid_o,
+    output logic                                      auction_totals_o,
+    output logic                 [ crl_pkg::TickW-1:0] auction_low_tick_o,
+    output logic                 [ crl_pkg::TickW-1:0] auction_high_tick_o,
+    output logic                                      auction_ref_valid_o,
+    output logic                 [ crl_pkg::TickW-1:0] auction_ref_tick_o,
+    output logic                 [crl_pkg::PriceW-1:0] auction_base_price_o,
+    output logic                 [               15:0] auction_tick_size_o,
+    output logic                                      auction_entry_valid_o,
+    output crl_pkg::crl_side_e                        auction_entry_side_o,
+    output logic                                      auction_entry_occupied_o,
+    output logic [crl_pkg::QtyW+crl_pkg::SlotW:0]     auction_entry_visible_o,
+    output logic [crl_pkg::QtyW+crl_pkg::SlotW:0]     auction_entry_hidden_o,
+    output crl_pkg::crl_auction_ctx_t                 auction_ctx_o,
+    output logic                 [ crl_pkg::TickW-1:0] auction_next_low_o,
+    output logic                 [ crl_pkg::TickW-1:0] auction_next_high_o,
+
+    // Updated context from the auction unit at c14
+    input logic                      auction_step_valid_i,
+    input crl_pkg::crl_auction_ctx_t auction_ctx_i,
+
     // Sums and record at c14
-    output logic                                     scan_valid_o,
-    output logic             [crl_match_pkg::CtxW-1:0] scan_ctx_o,
-    output crl_pkg::crl_auction_ctx_t                scan_o,
-    output logic                                     busy_o,
-    output crl_pkg::crl_rob_result_t                 result_o,
-    output logic                                     result_valid_o
+    output logic                                       scan_valid_o,
+    output logic              [crl_match_pkg::CtxW-1:0] scan_ctx_o,
+    output crl_pkg::crl_auction_ctx_t                  scan_o,
+    output logic                                       busy_o,
+    output crl_pkg::crl_rob_result_t                   result_o,
+    output logic                                       result_valid_o
 );
 
   import crl_pkg::*;
@@ -85,45 +107,34 @@ module crl_match_step #(
   end
 
   // ==========================================================================
-  // Step datapath
+  // Requests to the auction unit
   // ==========================================================================
 
-  logic                                step_done;
-  crl_auction_ctx_t                    step_ctx;
-  logic             [      PriceW-1:0] step_price;
-  logic             [            63:0] step_volume;
-  logic             [            63:0] step_imbalance;
-  ctx_t                                ctx3;
+  logic step_done;
+  ctx_t ctx3;
 
   assign ctx3 = ctx_i[op3_i.ctx];
 
-  crl_match_scan #(
-      .Cfg(Cfg)
-  ) u_scan (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .step_valid_i    (is_step(op3_i.valid, op3_i.kind)),
-      .totals_i        (!ctx3.prog.flags[FlagEvaluate]),
-      .low_tick_i      (op3_i.tick),
-      .high_tick_i     (op3_i.upper),
-      .ref_valid_i     (op3_i.dyn.ref_valid),
-      .ref_tick_i      (op3_i.dyn.ref_tick),
-      .base_price_i    (ctx3.msg.base_price),
-      .tick_size_i     (ctx3.msg.tick_size),
-      .entry_valid_i   (entry),
-      .entry_side_i    (entry_side),
-      .entry_occupied_i(entry_occupied),
-      .entry_visible_i (SumW'(level_i.visible)),
-      .entry_hidden_i  (SumW'(level_i.hidden)),
-      .ctx_i           (ctx_i[op8_i.ctx].prog.auction),
-      .next_low_i      (op10_i.low_tick),
-      .next_high_i     (op10_i.high_tick),
-      .step_valid_o    (step_done),
-      .ctx_o           (step_ctx),
-      .price_o         (step_price),
-      .volume_o        (step_volume),
-      .imbalance_o     (step_imbalance)
-  );
+  always_comb begin
+    auction_step_valid_o     = is_step(op3_i.valid, op3_i.kind);
+    auction_totals_o         = !ctx3.prog.flags[FlagEvaluate];
+    auction_low_tick_o       = op3_i.tick;
+    auction_high_tick_o      = op3_i.upper;
+    auction_ref_valid_o      = op3_i.dyn.ref_valid;
+    auction_ref_tick_o       = op3_i.dyn.ref_tick;
+    auction_base_price_o     = ctx3.msg.base_price;
+    auction_tick_size_o      = ctx3.msg.tick_size;
+    auction_entry_valid_o    = entry;
+    auction_entry_side_o     = entry_side;
+    auction_entry_occupied_o = entry_occupied;
+    auction_entry_visible_o  = SumW'(level_i.visible);
+    auction_entry_hidden_o   = SumW'(level_i.hidden);
+    auction_ctx_o            = ctx_i[op8_i.ctx].prog.auction;
+    auction_next_low_o       = op10_i.low_tick;
+    auction_next_high_o      = op10_i.high_tick;
+  end
+
+  assign step_done = auction_step_valid_i;
 
   // ==========================================================================
   // Outcome at c10
@@ -172,7 +183,7 @@ module crl_match_step #(
 
   assign scan_valid_o = step_done;
   assign scan_ctx_o   = tail_ctx_q[14];
-  assign scan_o       = step_ctx;
+  assign scan_o       = auction_ctx_i;
   assign busy_o       = |tail_valid_q;
 
   ctx_t ctx14;
@@ -191,8 +202,7 @@ module crl_match_step #(
   assign result_valid_o = step_done;
 
   logic unused_fields;
-  assign unused_fields = ^{ctx3, ctx10, ctx14, op3_i, op5_i, op6_i, op8_i, op10_i, op11_i, level_i,
-                           step_price, step_volume, step_imbalance};
+  assign unused_fields = ^{ctx3, ctx10, ctx14, op3_i, op5_i, op6_i, op8_i, op10_i, op11_i, level_i};
 
   // ==========================================================================
   // Assertions

@@ -1,3 +1,3 @@
 rtl/crl_pkg.sv
-rtl/auction/crl_auction.sv
+-f rtl/auction/crl_auction.f
 dv/unit/auction/tb_crl_auction.sv

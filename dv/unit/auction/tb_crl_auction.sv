@@ -1,39 +1,63 @@
 // ============================================================================
 // tb_crl_auction.sv
-// Uncross evaluator against a brute-force price search
+// Auction unit against a tick-by-tick uncross search
 // ============================================================================
 
 module tb_crl_auction;
 
   import crl_pkg::*;
 
-  localparam crl_cfg_t Cfg = CfgDefault;
-  localparam int unsigned Lanes = AuctionLatency;
-  localparam int unsigned MaxSpan = 48;
-  localparam int unsigned WatchdogCycles = 2_000_000;
+  // The large ladder puts ticks over the whole tick width
+  localparam crl_cfg_t Cfg = CfgLarge;
+  localparam int unsigned SumW = QtyW + SlotW + 1;
+  localparam int unsigned NumLanes = 3;
+  localparam int unsigned MaxSpan = 40;
+  localparam int unsigned OutputCycle = 14;
+  localparam int unsigned WatchdogCycles = 4_000_000;
 
-  typedef logic [QtyW+SlotW:0] qty_t;
+  typedef logic [SumW-1:0] sum_t;
   typedef logic [TickW-1:0] tick_t;
 
   typedef struct {
-    bit totals;
-    bit [1:0] valid;
-    int tick[2];
-    qty_t buy[2];
-    qty_t sell[2];
-  } step_t;
-
-  typedef struct {
-    bit   found;
-    int   tick;
-    qty_t volume;
-    qty_t imbalance;
+    bit     found;
+    int     tick;
+    longint volume;
+    longint imbalance;
+    int     price;
   } answer_t;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  typedef struct {
+    crl_side_e side;
+    bit        occupied;
+    longint    visible;
+    longint    hidden;
+  } entry_t;
+
+  typedef struct {
+    bit      totals;
+    int      low;
+    int      high;
+    int      next_low;
+    int      next_high;
+    entry_t  entries[4];
+    int      num_entries;
+    // Sums the context must hold after the step
+    longint  buy_total;
+    longint  sell_total;
+    longint  buy_below;
+    longint  sell_below;
+    longint  buy_above;
+    longint  sell_above;
+    // Best of the ticks evaluated so far
+    answer_t best;
+  } step_t;
+
+
+  logic        clk = 1'b0;
+  logic        rst_n = 1'b0;
   int unsigned seed = 1;
-  int unsigned iterations = 3000;
+  int unsigned iterations = 2000;
+  string       test_name = "random";
   int unsigned cycle = 0;
   int unsigned errors = 0;
   int unsigned checked = 0;
@@ -51,181 +75,294 @@ module tb_crl_auction;
   // Device under test
   // --------------------------------------------------------------------------
 
-  logic                              step_valid;
-  logic                              totals;
-  crl_auction_ctx_t                  ctx_in;
-  tick_t                             ref_tick;
-  logic             [1:0]            tick_valid;
-  logic             [1:0][TickW-1:0] tick;
-  logic             [1:0][     47:0] buy_qty;
-  logic             [1:0][     47:0] sell_qty;
-  logic                              out_valid;
-  crl_auction_ctx_t                  ctx_out;
+  logic                    step_valid;
+  logic                    totals;
+  tick_t                   low_tick;
+  tick_t                   high_tick;
+  logic                    ref_valid;
+  tick_t                   ref_tick;
+  logic             [31:0] base_price;
+  logic             [15:0] tick_size;
+  logic                    entry_valid;
+  logic                    entry_occupied;
+  crl_side_e               entry_side;
+  sum_t                    entry_visible;
+  sum_t                    entry_hidden;
+  crl_auction_ctx_t        ctx_in;
+  tick_t                   next_low;
+  tick_t                   next_high;
+  logic                    out_valid;
+  crl_auction_ctx_t        ctx_out;
 
   crl_auction #(
       .Cfg(Cfg)
   ) u_dut (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .step_valid_i(step_valid),
-      .totals_i    (totals),
-      .ctx_i       (ctx_in),
-      .ref_tick_i  (ref_tick),
-      .tick_valid_i(tick_valid),
-      .tick_i      (tick),
-      .buy_qty_i   (buy_qty),
-      .sell_qty_i  (sell_qty),
-      .step_valid_o(out_valid),
-      .ctx_o       (ctx_out)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .step_valid_i    (step_valid),
+      .totals_i        (totals),
+      .low_tick_i      (low_tick),
+      .high_tick_i     (high_tick),
+      .ref_valid_i     (ref_valid),
+      .ref_tick_i      (ref_tick),
+      .base_price_i    (base_price),
+      .tick_size_i     (tick_size),
+      .entry_valid_i   (entry_valid),
+      .entry_side_i    (entry_side),
+      .entry_occupied_i(entry_occupied),
+      .entry_visible_i (entry_visible),
+      .entry_hidden_i  (entry_hidden),
+      .ctx_i           (ctx_in),
+      .next_low_i      (next_low),
+      .next_high_i     (next_high),
+      .step_valid_o    (out_valid),
+      .ctx_o           (ctx_out)
   );
 
   // --------------------------------------------------------------------------
-  // Books and the brute-force answer
+  // Books and the tick-by-tick answer
   // --------------------------------------------------------------------------
 
   class book_c;
-    int      reference;
-    qty_t    buy[int];
-    qty_t    sell[int];
-    step_t   steps     [$];
+    string   name;
+    bit      ref_valid;
+    int      ref_tick;
+    int      base;
+    int      size;
+    longint  buy_visible[int];
+    longint  buy_hidden[int];
+    longint  sell_visible[int];
+    longint  sell_hidden[int];
+    step_t   steps             [$];
     answer_t answer;
-    int      low;
-    int      high;
+    int      best_ask;
+    int      best_bid;
 
-    function automatic qty_t volume_at(int price, output qty_t imbalance);
-      qty_t bids = 0;
-      qty_t asks = 0;
-      foreach (buy[level]) if (level >= price) bids += buy[level];
-      foreach (sell[level]) if (level <= price) asks += sell[level];
-      imbalance = (bids > asks) ? bids - asks : asks - bids;
-      return (bids < asks) ? bids : asks;
+    function automatic void add(crl_side_e side, int tick, longint visible, longint hidden);
+      if (side == SideBuy) begin
+        if (!buy_visible.exists(tick)) begin
+          buy_visible[tick] = 0;
+          buy_hidden[tick]  = 0;
+        end
+        buy_visible[tick] += visible;
+        buy_hidden[tick] += hidden;
+      end else begin
+        if (!sell_visible.exists(tick)) begin
+          sell_visible[tick] = 0;
+          sell_hidden[tick]  = 0;
+        end
+        sell_visible[tick] += visible;
+        sell_hidden[tick] += hidden;
+      end
     endfunction
 
-    // Every tick of the book is tried on its own
-    function automatic void find_answer();
-      int first = Cfg.NumTicks;
-      int last = -1;
-      answer = '{found: 0, tick: 0, volume: 0, imbalance: 0};
-      foreach (buy[level]) begin
-        if (level < first) first = level;
-        if (level > last) last = level;
+    function automatic longint buy_at(int tick);
+      return buy_visible.exists(tick) ? buy_visible[tick] + buy_hidden[tick] : 0;
+    endfunction
+
+    function automatic longint sell_at(int tick);
+      return sell_visible.exists(tick) ? sell_visible[tick] + sell_hidden[tick] : 0;
+    endfunction
+
+    longint bids_from[];
+    longint asks_upto[];
+
+    function automatic void sum_ladder();
+      bids_from = new[Cfg.NumTicks + 1];
+      asks_upto = new[Cfg.NumTicks];
+      bids_from[Cfg.NumTicks] = 0;
+      for (int tick = int'(Cfg.NumTicks) - 1; tick >= 0; tick--) begin
+        bids_from[tick] = bids_from[tick+1] + buy_at(tick);
       end
-      foreach (sell[level]) begin
-        if (level < first) first = level;
-        if (level > last) last = level;
+      for (int tick = 0; tick < int'(Cfg.NumTicks); tick++) begin
+        asks_upto[tick] = ((tick > 0) ? asks_upto[tick-1] : 0) + sell_at(tick);
       end
-      for (int price = first; price <= last; price++) begin
-        qty_t imbalance;
-        qty_t volume;
-        int   distance;
-        int   best_distance;
-        volume = volume_at(price, imbalance);
-        distance = (price > reference) ? price - reference : reference - price;
-        best_distance = (answer.tick > reference) ? answer.tick - reference :
-            reference - answer.tick;
-        if (volume == 0) continue;
-        if (!answer.found || volume > answer.volume ||
-            (volume == answer.volume && imbalance < answer.imbalance) ||
-            (volume == answer.volume && imbalance == answer.imbalance &&
+    endfunction
+
+    // Every tick from first to last that lies at or below upto or at or above
+    // from is tried on its own, with the reference at tick 0 when the
+    // instrument has none
+    function automatic answer_t search(int first, int last, int upto, int from);
+      int      reference_tick = ref_valid ? ref_tick : 0;
+      answer_t best = '{found: 0, tick: 0, volume: 0, imbalance: 0, price: 0};
+      for (int tick = first; tick <= last; tick++) begin
+        longint bids = bids_from[tick];
+        longint asks = asks_upto[tick];
+        longint volume;
+        longint imbalance;
+        int     distance;
+        int     best_distance;
+        volume = (bids < asks) ? bids : asks;
+        imbalance = (bids > asks) ? bids - asks : asks - bids;
+        distance = (tick > reference_tick) ? tick - reference_tick : reference_tick - tick;
+        best_distance = (best.tick > reference_tick) ? best.tick - reference_tick :
+            reference_tick - best.tick;
+        if (volume == 0 || (tick > upto && tick < from)) continue;
+        if (!best.found || volume > best.volume ||
+            (volume == best.volume && imbalance < best.imbalance) ||
+            (volume == best.volume && imbalance == best.imbalance &&
              distance < best_distance)) begin
-          answer = '{found: 1, tick: price, volume: volume, imbalance: imbalance};
+          best = '{found: 1, tick: tick, volume: volume, imbalance: imbalance, price: 0};
         end
       end
+      best.price = best.found ? base + best.tick * size : 0;
+      return best;
     endfunction
 
-    // The crossed range runs from the best ask to the best bid, and its levels
-    // are fed at most two at a time, as the matching core does
+    // The entry of a side with no orders at the tick is stale, and the test
+    // drives noise in its place
+    function automatic entry_t entry(crl_side_e side, int tick);
+      entry_t result;
+      result.side = side;
+      result.occupied = (side == SideBuy) ? buy_visible.exists(tick) : sell_visible.exists(tick);
+      if (side == SideBuy && result.occupied) begin
+        result.visible = buy_visible[tick];
+        result.hidden  = buy_hidden[tick];
+      end else if (result.occupied) begin
+        result.visible = sell_visible[tick];
+        result.hidden  = sell_hidden[tick];
+      end
+      return result;
+    endfunction
+
+    // Both passes walk the occupied ticks of the crossed range from its two
+    // ends, as the matching core does, and read bid and ask at each tick
     function automatic void plan();
       int levels[$];
-      bit pass_totals;
-      low  = Cfg.NumTicks;
-      high = -1;
-      foreach (sell[level]) if (level < low) low = level;
-      foreach (buy[level]) if (level > high) high = level;
+      longint buy_total = 0;
+      longint sell_total = 0;
+      best_ask = Cfg.NumTicks;
+      best_bid = -1;
+      foreach (sell_visible[tick]) if (tick < best_ask) best_ask = tick;
+      foreach (buy_visible[tick]) if (tick > best_bid) best_bid = tick;
       steps.delete();
-      for (int level = low; level <= high; level++) begin
-        if (buy.exists(level) || sell.exists(level)) levels.push_back(level);
+      for (int tick = best_ask; tick <= best_bid; tick++) begin
+        if (buy_visible.exists(tick) || sell_visible.exists(tick)) levels.push_back(tick);
+      end
+      foreach (levels[index]) begin
+        buy_total += buy_at(levels[index]);
+        sell_total += sell_at(levels[index]);
       end
       for (int pass = 0; pass < 2; pass++) begin
-        int next = 0;
-        pass_totals = (pass == 0);
-        while (next < levels.size()) begin
+        int     low = 0;
+        int     high = levels.size() - 1;
+        longint buy_below = 0;
+        longint sell_below = 0;
+        longint buy_above = 0;
+        longint sell_above = 0;
+        longint buy_sum = 0;
+        longint sell_sum = 0;
+        while (low <= high) begin
           step_t step;
-          int pattern = $urandom_range(0, 9);
-          step.totals = pass_totals;
-          step.valid = 2'b00;
-          step.tick = '{0, 0};
-          step.buy = '{0, 0};
-          step.sell = '{0, 0};
-          for (int lane = 0; lane < 2; lane++) begin
-            step.tick[lane] = $urandom_range(0, Cfg.NumTicks - 1);
-            step.buy[lane]  = 48'($urandom());
-            step.sell[lane] = 48'($urandom());
+          bit    buy_first = 1'($urandom_range(0, 1));
+          step.totals = (pass == 0);
+          step.low = levels[low];
+          step.high = levels[high];
+          step.next_low = (low + 1 < levels.size()) ? levels[low+1] :
+              $urandom_range(0, Cfg.NumTicks - 1);
+          step.next_high = (high > 0) ? levels[high-1] : $urandom_range(0, Cfg.NumTicks - 1);
+          step.entries[0] = entry(buy_first ? SideBuy : SideSell, step.low);
+          step.entries[1] = entry(buy_first ? SideSell : SideBuy, step.low);
+          step.num_entries = 2;
+          buy_below += buy_at(step.low);
+          sell_below += sell_at(step.low);
+          buy_sum += buy_at(step.low);
+          sell_sum += sell_at(step.low);
+          if (low < high) begin
+            buy_first = 1'($urandom_range(0, 1));
+            step.entries[2] = entry(buy_first ? SideBuy : SideSell, step.high);
+            step.entries[3] = entry(buy_first ? SideSell : SideBuy, step.high);
+            step.num_entries = 4;
+            buy_above += buy_at(step.high);
+            sell_above += sell_at(step.high);
+            buy_sum += buy_at(step.high);
+            sell_sum += sell_at(step.high);
           end
-          if (pattern == 0) begin
-            // an empty step changes nothing
-          end else if (pattern == 1 || next + 1 == levels.size()) begin
-            int lane = $urandom_range(0, 1);
-            step.valid[lane] = 1'b1;
-            step.tick[lane]  = levels[next];
-            step.buy[lane]   = buy.exists(levels[next]) ? buy[levels[next]] : 0;
-            step.sell[lane]  = sell.exists(levels[next]) ? sell[levels[next]] : 0;
-            next++;
+          if (step.totals) begin
+            step.buy_total  = buy_sum;
+            step.sell_total = sell_sum;
+            step.buy_below  = 0;
+            step.sell_below = 0;
+            step.buy_above  = 0;
+            step.sell_above = 0;
           end else begin
-            for (int lane = 0; lane < 2; lane++) begin
-              step.valid[lane] = 1'b1;
-              step.tick[lane]  = levels[next];
-              step.buy[lane]   = buy.exists(levels[next]) ? buy[levels[next]] : 0;
-              step.sell[lane]  = sell.exists(levels[next]) ? sell[levels[next]] : 0;
-              next++;
-            end
+            step.buy_total  = buy_total;
+            step.sell_total = sell_total;
+            step.buy_below  = buy_below;
+            step.sell_below = sell_below;
+            step.buy_above  = buy_above;
+            step.sell_above = sell_above;
+          end
+          // A step covers the ticks out to the next ticks of both walks, and
+          // a one-tick step leaves nothing
+          if (step.totals) begin
+            step.best = '{found: 0, tick: 0, volume: 0, imbalance: 0, price: 0};
+          end else if (low == high) begin
+            step.best = answer;
+          end else begin
+            step.best = search(levels[0], levels[$], step.next_low - 1, step.next_high + 1);
           end
           steps.push_back(step);
+          low++;
+          high--;
         end
       end
+    endfunction
+
+    function automatic void finish(string label, bit reference_valid, int reference_tick);
+      name = label;
+      ref_valid = reference_valid;
+      ref_tick = reference_tick;
+      if (base == 0) base = $urandom_range(0, 1 << 30);
+      if (size == 0) size = $urandom_range(1, 65535);
+      sum_ladder();
+      answer = search(0, Cfg.NumTicks - 1, Cfg.NumTicks - 1, Cfg.NumTicks);
+      plan();
     endfunction
   endclass
 
-  function automatic qty_t random_qty();
-    int unsigned kind = $urandom_range(0, 9);
-    if (kind == 0) return {16'($urandom_range(0, 65535)), $urandom()};
-    if (kind < 4) return 48'($urandom_range(1, 5) * 10);
-    return 48'($urandom_range(1, 300));
+  function automatic longint random_qty(int unsigned kind);
+    case (kind)
+      0: return longint'($urandom_range(1, 5));
+      1: return longint'($urandom_range(1, 300));
+      2: return longint'($urandom_range(1, 5)) * 64'd1_000_000_000;
+      default: return longint'({8'($urandom_range(0, 255)), $urandom()}) << 4;
+    endcase
   endfunction
 
   function automatic book_c random_book();
-    book_c book = new();
-    int base = $urandom_range(0, Cfg.NumTicks - MaxSpan - 1);
-    int span = $urandom_range(1, MaxSpan - 1);
-    int density = $urandom_range(10, 90);
-    for (int level = base; level <= base + span; level++) begin
-      if ($urandom_range(0, 99) < density) book.buy[level] = random_qty();
-      if ($urandom_range(0, 99) < density) book.sell[level] = random_qty();
+    book_c       book = new();
+    int          first = $urandom_range(0, Cfg.NumTicks - MaxSpan - 1);
+    int          span = $urandom_range(0, MaxSpan - 1);
+    int          density = $urandom_range(10, 90);
+    int unsigned kind = $urandom_range(0, 3);
+    int          reference_tick;
+    for (int tick = first; tick <= first + span; tick++) begin
+      if ($urandom_range(0, 99) < density) begin
+        book.add(SideBuy, tick, random_qty(kind), ($urandom_range(0, 3) == 0) ? random_qty(kind
+                 ) : 0);
+      end
+      if ($urandom_range(0, 99) < density) begin
+        book.add(SideSell, tick, random_qty(kind), ($urandom_range(0, 3) == 0) ? random_qty(kind
+                 ) : 0);
+      end
     end
-    // Make sure the book crosses
-    book.sell[base] = random_qty();
-    book.buy[base+span] = random_qty();
+    // A crossed range from first to first + span, with resting interest
+    // below and above it that no step reads
+    book.add(SideSell, first, random_qty(kind), 0);
+    book.add(SideBuy, first + span, random_qty(kind), 0);
+    if (first > 0 && $urandom_range(0, 1) == 1) book.add(SideBuy, first - 1, random_qty(kind), 0);
+    if (first + span + 1 < int'(Cfg.NumTicks) && $urandom_range(0, 1) == 1) begin
+      book.add(SideSell, first + span + 1, random_qty(kind), 0);
+    end
     case ($urandom_range(
-        0, 3
+        0, 4
     ))
-      0: book.reference = 0;
-      1: book.reference = Cfg.NumTicks - 1;
-      default: book.reference = base + $urandom_range(0, span);
+      0: reference_tick = 0;
+      1: reference_tick = Cfg.NumTicks - 1;
+      default: reference_tick = first + $urandom_range(0, span);
     endcase
-    book.find_answer();
-    book.plan();
-    return book;
-  endfunction
-
-  function automatic book_c review_book(int reference);
-    book_c book = new();
-    book.buy[110]  = 100;
-    book.buy[105]  = 50;
-    book.sell[100] = 100;
-    book.sell[108] = 50;
-    book.reference = reference;
-    book.find_answer();
-    book.plan();
+    book.finish("random", $urandom_range(0, 5) != 0, reference_tick);
     return book;
   endfunction
 
@@ -233,144 +370,394 @@ module tb_crl_auction;
   // Lanes
   // --------------------------------------------------------------------------
 
-  // One scan per lane and one lane per pipeline stage, so a step enters on
-  // every cycle and each lane's result returns just in time for its next step
-  book_c            lane_book          [Lanes];
-  crl_auction_ctx_t lane_ctx           [Lanes];
-  int               lane_step          [Lanes];
-  bit               lane_pending       [Lanes];
+  // Each lane is one message. Its steps are 8 or more cycles apart and lanes
+  // share the 4-cycle slots, so steps of different lanes overlap.
+  typedef struct {
+    int lane;
+    int issue;
+    int index;
+  } flight_t;
+
+  book_c            lane_book           [NumLanes];
+  crl_auction_ctx_t lane_ctx            [NumLanes];
+  int               lane_next           [NumLanes];
+  int               lane_issue          [NumLanes];
+  int               lane_pending        [NumLanes];
+  flight_t          flights             [       $];
+  book_c            queue               [       $];
   int unsigned      started_books = 0;
   int unsigned      finished_books = 0;
-  book_c            queue              [    $];
+  int unsigned      abandoned_books = 0;
+  bit               reset_done = 1'b0;
+  int               issue_hold = 0;
 
-  task automatic check_lane(int lane);
-    book_c book = lane_book[lane];
-    crl_auction_ctx_t result = lane_ctx[lane];
+  function automatic bit sums_differ(crl_auction_ctx_t ctx, step_t step);
+    return ctx.buy_total !== sum_t'(step.buy_total) || ctx.sell_total !== sum_t'(step.sell_total) ||
+        ctx.buy_below !== sum_t'(step.buy_below) || ctx.sell_below !== sum_t'(step.sell_below) ||
+        ctx.buy_above !== sum_t'(step.buy_above) || ctx.sell_above !== sum_t'(step.sell_above);
+  endfunction
+
+  function automatic void check_step(flight_t flight);
+    book_c   book = lane_book[flight.lane];
+    step_t   step = book.steps[flight.index];
+    answer_t best = step.best;
     answer_t answer = book.answer;
-    qty_t sells = 0;
-    foreach (book.sell[level]) if (level <= book.high) sells += book.sell[level];
-    checked++;
-    if (result.found !== answer.found ||
-        (answer.found && (result.best_tick !== tick_t'(answer.tick) ||
-                          result.best_volume !== answer.volume ||
-                          result.best_imbalance !== answer.imbalance)) ||
-        result.buy_above !== '0 || result.sell_below !== sells) begin
+    if (sums_differ(ctx_out, step)) begin
       errors++;
       $error(
-          "tb_crl_auction: book %0d..%0d ref %0d: got found %0d tick %0d volume %0d imbalance %0d, expected found %0d tick %0d volume %0d imbalance %0d",
-          book.low, book.high, book.reference, result.found, result.best_tick, result.best_volume,
-          result.best_imbalance, answer.found, answer.tick, answer.volume, answer.imbalance);
+          "tb_crl_auction: %s book step %0d (%0d..%0d): sums %0d %0d %0d %0d %0d %0d, expected %0d %0d %0d %0d %0d %0d",
+          book.name, flight.index, step.low, step.high, ctx_out.buy_total, ctx_out.sell_total,
+          ctx_out.buy_below, ctx_out.sell_below, ctx_out.buy_above, ctx_out.sell_above,
+          step.buy_total, step.sell_total, step.buy_below, step.sell_below, step.buy_above,
+          step.sell_above);
+    end
+    if (ctx_out.found !== best.found ||
+        (best.found && (ctx_out.best_tick !== tick_t'(best.tick) ||
+                        ctx_out.best_volume !== sum_t'(best.volume) ||
+                        ctx_out.best_imbalance !== sum_t'(best.imbalance) ||
+                        ctx_out.best_price !== 32'(best.price)))) begin
+      errors++;
+      $error(
+          "tb_crl_auction: %s book step %0d (%0d..%0d): best found %0d tick %0d volume %0d imbalance %0d, expected found %0d tick %0d volume %0d imbalance %0d",
+          book.name, flight.index, step.low, step.high, ctx_out.found, ctx_out.best_tick,
+          ctx_out.best_volume, ctx_out.best_imbalance, best.found, best.tick, best.volume,
+          best.imbalance);
+    end
+    if (flight.index + 1 < book.steps.size()) return;
+    checked++;
+    if (ctx_out.best_volume !== sum_t'(answer.volume) ||
+        ctx_out.best_imbalance !== sum_t'(answer.imbalance) ||
+        ctx_out.best_price !== 32'(answer.price) || best != answer) begin
+      errors++;
+      $error(
+          "tb_crl_auction: %s book %0d..%0d ref %0d/%0d: got tick %0d volume %0d imbalance %0d price %0d, expected found %0d tick %0d volume %0d imbalance %0d price %0d",
+          book.name, book.best_ask, book.best_bid, book.ref_valid, book.ref_tick,
+          ctx_out.best_tick, ctx_out.best_volume, ctx_out.best_imbalance, ctx_out.best_price,
+          answer.found, answer.tick,
+          answer.volume, answer.imbalance, answer.price);
+    end
+  endfunction
+
+  function automatic crl_auction_ctx_t random_ctx();
+    logic [($bits(crl_auction_ctx_t) + 31) / 32 * 32 - 1:0] noise;
+    for (int word = 0; word < $bits(noise) / 32; word++) noise[word*32+:32] = $urandom();
+    return crl_auction_ctx_t'(noise[$bits(crl_auction_ctx_t)-1:0]);
+  endfunction
+
+  function automatic void drive_noise();
+    step_valid = 1'b0;
+    totals = 1'($urandom());
+    low_tick = tick_t'($urandom());
+    high_tick = tick_t'($urandom());
+    ref_valid = 1'($urandom());
+    ref_tick = tick_t'($urandom());
+    base_price = $urandom();
+    tick_size = 16'($urandom());
+    entry_valid = 1'b0;
+    entry_side = crl_side_e'($urandom_range(0, 1));
+    entry_occupied = 1'($urandom());
+    entry_visible = sum_t'({$urandom(), $urandom()});
+    entry_hidden = sum_t'({$urandom(), $urandom()});
+    ctx_in = random_ctx();
+    next_low = tick_t'($urandom());
+    next_high = tick_t'($urandom());
+  endfunction
+
+  function automatic void drive_entry(entry_t entry);
+    entry_valid    = 1'b1;
+    entry_side     = entry.side;
+    entry_occupied = entry.occupied;
+    if (entry.occupied) begin
+      entry_visible = sum_t'(entry.visible);
+      entry_hidden  = sum_t'(entry.hidden);
+    end
+  endfunction
+
+  // Inputs of every step in flight at its own offsets from c0
+  function automatic void drive_flights();
+    drive_noise();
+    foreach (flights[index]) begin
+      flight_t flight = flights[index];
+      book_c   book = lane_book[flight.lane];
+      step_t   step = book.steps[flight.index];
+      int      offset = int'(cycle) - flight.issue;
+      case (offset)
+        3: begin
+          step_valid = 1'b1;
+          totals     = step.totals;
+          low_tick   = tick_t'(step.low);
+          high_tick  = tick_t'(step.high);
+          ref_valid  = book.ref_valid;
+          ref_tick   = book.ref_valid ? tick_t'(book.ref_tick) : tick_t'($urandom());
+          base_price = book.base;
+          tick_size  = 16'(book.size);
+        end
+        5: drive_entry(step.entries[0]);
+        6: drive_entry(step.entries[1]);
+        8: begin
+          ctx_in = lane_ctx[flight.lane];
+          if (step.num_entries == 4) drive_entry(step.entries[2]);
+        end
+        10: begin
+          next_low  = tick_t'(step.next_low);
+          next_high = tick_t'(step.next_high);
+        end
+        11: if (step.num_entries == 4) drive_entry(step.entries[3]);
+        default: ;
+      endcase
+    end
+  endfunction
+
+  // Output of the step issued 14 cycles ago, which the lane keeps as its
+  // context from the next cycle
+  function automatic void collect();
+    int found_index = -1;
+    foreach (flights[index]) begin
+      if (int'(cycle) - flights[index].issue == OutputCycle) found_index = index;
+    end
+    if (out_valid !== (found_index >= 0)) begin
+      errors++;
+      $error("tb_crl_auction: step output %0b in cycle %0d, expected %0b", out_valid, cycle,
+             found_index >= 0);
+    end
+    if (found_index >= 0) begin
+      flight_t flight = flights[found_index];
+      check_step(flight);
+      lane_ctx[flight.lane] = ctx_out;
+      lane_pending[flight.lane]--;
+      flights.delete(found_index);
+      if (lane_pending[flight.lane] == 0 &&
+          lane_next[flight.lane] == lane_book[flight.lane].steps.size()) begin
+        lane_book[flight.lane] = null;
+        finished_books++;
+      end
+    end
+  endfunction
+
+  function automatic void load_lane(int lane);
+    if (lane_book[lane] == null && lane_pending[lane] == 0 && started_books < queue.size()) begin
+      lane_book[lane]  = queue[started_books];
+      lane_ctx[lane]   = '0;
+      lane_next[lane]  = 0;
+      lane_issue[lane] = -100;
+      started_books++;
+    end
+  endfunction
+
+  function automatic void issue_step(int lane, int issue_cycle);
+    flights.push_back('{lane: lane, issue: issue_cycle, index: lane_next[lane]});
+    lane_next[lane]++;
+    lane_issue[lane] = issue_cycle;
+    lane_pending[lane]++;
+  endfunction
+
+  // One slot every 4 cycles, given to a lane whose last step is 8 or more
+  // cycles back, and sometimes left empty
+  function automatic void issue();
+    int start = $urandom_range(0, NumLanes - 1);
+    if (cycle % OpSlotCycles != 0 || int'(cycle) < issue_hold || $urandom_range(0, 7) == 0) begin
+      return;
+    end
+    for (int count = 0; count < NumLanes; count++) begin
+      int lane = (start + count) % NumLanes;
+      load_lane(lane);
+      if (lane_book[lane] != null && lane_next[lane] < lane_book[lane].steps.size() &&
+          int'(cycle) - lane_issue[lane] >= 8) begin
+        issue_step(lane, int'(cycle));
+        return;
+      end
+    end
+  endfunction
+
+  // Reset with steps in flight. Their books start again at the end of the
+  // queue, and no step may leave the pipeline after the reset.
+  task automatic reset_in_flight();
+    reset_done = 1'b1;
+    rst_n = 1'b0;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      if (lane_book[lane] != null) begin
+        queue.push_back(lane_book[lane]);
+        lane_book[lane] = null;
+        abandoned_books++;
+      end
+      lane_pending[lane] = 0;
+      lane_next[lane]    = 0;
+      lane_issue[lane]   = -100;
+    end
+    flights.delete();
+    repeat (3) begin
+      drive_noise();
+      @(negedge clk);
+      if (out_valid !== 1'b0) begin
+        errors++;
+        $error("tb_crl_auction: step output during reset in cycle %0d", cycle);
+      end
+    end
+    rst_n = 1'b1;
+
+    // A step enters in the first cycle after the reset, off the slot grid, and
+    // the slots stay empty until its last entry has passed
+    load_lane(0);
+    if (lane_book[0] != null) begin
+      issue_step(0, int'(cycle) - 3);
+      issue_hold = int'(cycle) + 12;
     end
   endtask
 
-  task automatic drive_idle();
-    step_valid <= 1'b0;
-    totals     <= 1'b0;
-    tick_valid <= '0;
-    ctx_in     <= '0;
-    ref_tick   <= '0;
-    tick       <= '0;
-    buy_qty    <= '0;
-    sell_qty   <= '0;
+  // --------------------------------------------------------------------------
+  // Directed books
+  // --------------------------------------------------------------------------
+
+  // The expected answers below were worked by hand from the uncross rule and
+  // guard the tick-by-tick search itself
+  task automatic add_directed(book_c book, int tick, longint volume, longint imbalance);
+    if (!book.answer.found || book.answer.tick != tick || book.answer.volume != volume ||
+        book.answer.imbalance != imbalance) begin
+      errors++;
+      $error(
+          "tb_crl_auction: search gives %0d x %0d (imbalance %0d) for the %s book, expected %0d x %0d (imbalance %0d)",
+          book.answer.tick, book.answer.volume, book.answer.imbalance, book.name, tick, volume,
+          imbalance);
+    end
+    queue.push_back(book);
   endtask
 
-  task automatic drive_step(int lane);
-    step_t step = lane_book[lane].steps[lane_step[lane]];
-    step_valid <= 1'b1;
-    totals     <= step.totals;
-    ctx_in     <= lane_ctx[lane];
-    ref_tick   <= tick_t'(lane_book[lane].reference);
-    tick_valid <= step.valid;
-    for (int index = 0; index < 2; index++) begin
-      tick[index]     <= tick_t'(step.tick[index]);
-      buy_qty[index]  <= step.buy[index];
-      sell_qty[index] <= step.sell[index];
+  // Gaps between occupied levels, priced at the tick nearest the reference
+  task automatic gap_books();
+    book_c book;
+    int    reference[4] = '{106, 107, 0, 400};
+    int    expected [4] = '{106, 107, 106, 107};
+
+    book = new();
+    book.add(SideBuy, 101, 100, 0);
+    book.add(SideBuy, 99, 10, 0);
+    book.add(SideSell, 99, 100, 0);
+    book.add(SideSell, 101, 10, 0);
+    book.finish("empty tick", 1, 95);
+    add_directed(book, 100, 100, 0);
+
+    // Occupied levels at 100, 105, 108 and 110 with the best range 106 to
+    // 107 between them
+    foreach (reference[index]) begin
+      book = new();
+      book.add(SideBuy, 110, 100, 0);
+      book.add(SideBuy, 105, 50, 0);
+      book.add(SideSell, 100, 100, 0);
+      book.add(SideSell, 108, 50, 0);
+      book.finish($sformatf("gap range ref %0d", reference[index]), 1, reference[index]);
+      add_directed(book, expected[index], 100, 0);
     end
-    lane_step[lane]++;
-    lane_pending[lane] = 1'b1;
+  endtask
+
+  task automatic directed_books();
+    book_c book;
+
+    // Volume past 2^32
+    book = new();
+    book.add(SideBuy, 101, 64'd2_200_000_000, 0);
+    book.add(SideBuy, 101, 64'd2_200_000_000, 0);
+    book.add(SideSell, 99, 64'd2_200_000_000, 0);
+    book.add(SideSell, 99, 64'd2_200_000_000, 0);
+    book.finish("wide volume", 1, 100);
+    add_directed(book, 100, 64'd4_400_000_000, 0);
+
+    // Both asks count at the high tick
+    book = new();
+    book.add(SideBuy, 101, 100, 0);
+    book.add(SideSell, 99, 50, 0);
+    book.add(SideSell, 101, 50, 0);
+    book.finish("two asks", 1, 99);
+    add_directed(book, 101, 100, 0);
+
+    // A one-tick step after the walks meet needs the bids below it
+    book = new();
+    book.add(SideBuy, 99, 10, 0);
+    book.add(SideBuy, 100, 20, 0);
+    book.add(SideBuy, 101, 100, 0);
+    book.add(SideSell, 99, 100, 0);
+    book.add(SideSell, 101, 10, 0);
+    book.finish("middle tick", 1, 100);
+    add_directed(book, 101, 100, 10);
+
+    // Locked at one tick, with hidden quantity on both sides
+    book = new();
+    book.add(SideBuy, 100, 10, 20);
+    book.add(SideSell, 100, 5, 15);
+    book.finish("locked", 1, 300);
+    add_directed(book, 100, 20, 10);
+
+    // Reference inside a flat range
+    book = new();
+    book.add(SideBuy, 110, 50, 0);
+    book.add(SideSell, 100, 50, 0);
+    book.finish("flat range", 1, 105);
+    add_directed(book, 105, 50, 0);
+
+    // No reference price
+    book = new();
+    book.add(SideBuy, 110, 50, 0);
+    book.add(SideSell, 100, 50, 0);
+    book.finish("no reference", 0, 107);
+    add_directed(book, 100, 50, 0);
+
+    // Sums near the top of the context width
+    book = new();
+    for (int tick = 200; tick < 232; tick++) begin
+      book.add(SideBuy, tick, 64'd1 << 44, 64'd1 << 44);
+      book.add(SideSell, tick, 64'd1 << 44, 64'd1 << 44);
+    end
+    book.finish("wide sums", 1, 215);
+    add_directed(book, 215, 64'd16 << 45, 64'd1 << 45);
   endtask
 
   // --------------------------------------------------------------------------
   // Test sequence
   // --------------------------------------------------------------------------
 
-  int unsigned review_expected [4];
-  int          review_reference[4];
-
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("iterations=%d", iterations));
+    void'($value$plusargs("test=%s", test_name));
     void'($urandom(seed));
-    drive_idle();
+    drive_noise();
 
-    // Occupied levels at 100, 105, 108 and 110 with the best range 106 to 107
-    // between them
-    review_reference = '{106, 107, 0, 400};
-    review_expected  = '{106, 107, 106, 107};
-    for (int index = 0; index < 4; index++) begin
-      book_c book;
-      book = review_book(review_reference[index]);
-      if (!book.answer.found || book.answer.tick != review_expected[index] ||
-          book.answer.volume != 100 || book.answer.imbalance != 0) begin
-        errors++;
-        $error("tb_crl_auction: brute force misses the flat range at reference %0d",
-               review_reference[index]);
+    gap_books();
+    if (test_name != "gap_price") begin
+      directed_books();
+      for (int index = 0; index < int'(iterations); index++) begin
+        queue.push_back(random_book());
       end
-      queue.push_back(book);
     end
-    for (int index = 0; index < iterations; index++) begin
-      queue.push_back(random_book());
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      lane_book[lane]    = null;
+      lane_pending[lane] = 0;
+      lane_next[lane]    = 0;
+      lane_issue[lane]   = -100;
     end
 
     repeat (3) @(posedge clk);
-    rst_n <= 1'b1;
-    @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
 
-    for (int lane = 0; lane < Lanes; lane++) begin
-      lane_book[lane] = null;
-      lane_pending[lane] = 1'b0;
-    end
-
-    while (finished_books < queue.size()) begin
-      int lane;
+    while (finished_books + abandoned_books < queue.size()) begin
       @(negedge clk);
-      lane = cycle % Lanes;
-      if (out_valid) begin
-        if (!lane_pending[lane]) begin
-          errors++;
-          $error("tb_crl_auction: result in cycle %0d for idle lane %0d", cycle, lane);
-        end
-        lane_ctx[lane] = ctx_out;
-        lane_pending[lane] = 1'b0;
-      end else if (lane_pending[lane]) begin
-        errors++;
-        $error("tb_crl_auction: lane %0d result missing in cycle %0d", lane, cycle);
-        lane_pending[lane] = 1'b0;
+      if (test_name != "gap_price" && !reset_done && started_books >= queue.size() / 2 &&
+          flights.size() > 1) begin
+        reset_in_flight();
       end
-      if (lane_book[lane] != null && !lane_pending[lane] &&
-          lane_step[lane] == lane_book[lane].steps.size()) begin
-        check_lane(lane);
-        finished_books++;
-        lane_book[lane] = null;
-      end
-      if (lane_book[lane] == null && started_books < queue.size()) begin
-        lane_book[lane] = queue[started_books];
-        started_books++;
-        lane_ctx[lane]  = '0;
-        lane_step[lane] = 0;
-      end
-      if (lane_book[lane] != null && lane_step[lane] < lane_book[lane].steps.size()) begin
-        drive_step(lane);
-      end else begin
-        drive_idle();
-      end
+      collect();
+      issue();
+      drive_flights();
     end
 
-    if (errors == 0 && checked == queue.size()) begin
-      $display("tb_crl_auction: %0d books checked", checked);
+    if (errors == 0 && (reset_done || test_name == "gap_price") &&
+        checked + abandoned_books == queue.size()) begin
+      $display("tb_crl_auction: %0d books checked, %0d restarted after a reset", checked,
+               abandoned_books);
       $display("TEST PASSED");
     end else begin
-      $error("tb_crl_auction: %0d errors, %0d of %0d books checked", errors, checked, queue.size());
+      $error("tb_crl_auction: %0d errors, %0d of %0d books checked", errors, checked,
+             queue.size());
     end
     $finish;
   end

@@ -136,12 +136,20 @@ module tb_crl_book #(
 
   logic                                           auction_request;
   logic                                           auction_totals;
-  crl_auction_ctx_t                               auction_ctx_out;
+  logic             [       TickW-1:0]            auction_low_tick;
+  logic             [       TickW-1:0]            auction_high_tick;
+  logic                                           auction_ref_valid;
   logic             [       TickW-1:0]            auction_ref_tick;
-  logic             [             1:0]            auction_tick_valid;
-  logic             [             1:0][TickW-1:0] auction_tick;
-  logic             [             1:0][     47:0] auction_buy_qty;
-  logic             [             1:0][     47:0] auction_sell_qty;
+  logic             [      PriceW-1:0]            auction_base_price;
+  logic             [            15:0]            auction_tick_size;
+  logic                                           auction_entry_valid;
+  crl_side_e                                      auction_entry_side;
+  logic                                           auction_entry_occupied;
+  logic             [    QtyW+SlotW:0]            auction_entry_visible;
+  logic             [    QtyW+SlotW:0]            auction_entry_hidden;
+  crl_auction_ctx_t                               auction_ctx_out;
+  logic             [       TickW-1:0]            auction_next_low;
+  logic             [       TickW-1:0]            auction_next_high;
   logic                                           auction_valid;
   crl_auction_ctx_t                               auction_ctx_in;
   crl_events_t                                    match_events;
@@ -223,15 +231,23 @@ module tb_crl_book #(
       .ffs_high_valid_i         (ffs_high_valid),
       .ffs_high_found_i         (ffs_high_found),
       .ffs_high_index_i         (ffs_high_index),
-      .auction_valid_o          (auction_request),
+      .auction_step_valid_o     (auction_request),
       .auction_totals_o         (auction_totals),
-      .auction_ctx_o            (auction_ctx_out),
+      .auction_low_tick_o       (auction_low_tick),
+      .auction_high_tick_o      (auction_high_tick),
+      .auction_ref_valid_o      (auction_ref_valid),
       .auction_ref_tick_o       (auction_ref_tick),
-      .auction_tick_valid_o     (auction_tick_valid),
-      .auction_tick_o           (auction_tick),
-      .auction_buy_qty_o        (auction_buy_qty),
-      .auction_sell_qty_o       (auction_sell_qty),
-      .auction_valid_i          (auction_valid),
+      .auction_base_price_o     (auction_base_price),
+      .auction_tick_size_o      (auction_tick_size),
+      .auction_entry_valid_o    (auction_entry_valid),
+      .auction_entry_side_o     (auction_entry_side),
+      .auction_entry_occupied_o (auction_entry_occupied),
+      .auction_entry_visible_o  (auction_entry_visible),
+      .auction_entry_hidden_o   (auction_entry_hidden),
+      .auction_ctx_o            (auction_ctx_out),
+      .auction_next_low_o       (auction_next_low),
+      .auction_next_high_o      (auction_next_high),
+      .auction_step_valid_i     (auction_valid),
       .auction_ctx_i            (auction_ctx_in),
       .events_o                 (match_events)
   );
@@ -308,18 +324,26 @@ module tb_crl_book #(
   crl_auction #(
       .Cfg(Cfg)
   ) u_auction (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .step_valid_i(auction_request),
-      .totals_i    (auction_totals),
-      .ctx_i       (auction_ctx_out),
-      .ref_tick_i  (auction_ref_tick),
-      .tick_valid_i(auction_tick_valid),
-      .tick_i      (auction_tick),
-      .buy_qty_i   (auction_buy_qty),
-      .sell_qty_i  (auction_sell_qty),
-      .step_valid_o(auction_valid),
-      .ctx_o       (auction_ctx_in)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .step_valid_i    (auction_request),
+      .totals_i        (auction_totals),
+      .low_tick_i      (auction_low_tick),
+      .high_tick_i     (auction_high_tick),
+      .ref_valid_i     (auction_ref_valid),
+      .ref_tick_i      (auction_ref_tick),
+      .base_price_i    (auction_base_price),
+      .tick_size_i     (auction_tick_size),
+      .entry_valid_i   (auction_entry_valid),
+      .entry_side_i    (auction_entry_side),
+      .entry_occupied_i(auction_entry_occupied),
+      .entry_visible_i (auction_entry_visible),
+      .entry_hidden_i  (auction_entry_hidden),
+      .ctx_i           (auction_ctx_out),
+      .next_low_i      (auction_next_low),
+      .next_high_i     (auction_next_high),
+      .step_valid_o    (auction_valid),
+      .ctx_o           (auction_ctx_in)
   );
 
   // --------------------------------------------------------------------------
