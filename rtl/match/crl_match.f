@@ -5,10 +5,13 @@ rtl/match/crl_match_fill.sv
 rtl/match/crl_match_sched.sv
 rtl/match/crl_match_resolve.sv
 rtl/match/crl_match_named.sv
+rtl/match/crl_match_record.sv
 rtl/match/crl_match_write.sv
 rtl/match/crl_match_outcome.sv
 rtl/match/crl_match_exec.sv
 rtl/match/crl_match_best.sv
 rtl/match/crl_match_step.sv
+rtl/match/crl_match_follow.sv
+rtl/match/crl_match_pipe.sv
 rtl/match/crl_match_ports.sv
 rtl/match/crl_match.sv

@@ -95,24 +95,24 @@ module crl_match #(
     input  logic [crl_pkg::TickW-1:0] ffs_high_index_i,
 
     // Auction unit
-    output logic                                      auction_step_valid_o,
-    output logic                                      auction_totals_o,
-    output logic                 [ crl_pkg::TickW-1:0] auction_low_tick_o,
-    output logic                 [ crl_pkg::TickW-1:0] auction_high_tick_o,
-    output logic                                      auction_ref_valid_o,
-    output logic                 [ crl_pkg::TickW-1:0] auction_ref_tick_o,
-    output logic                 [crl_pkg::PriceW-1:0] auction_base_price_o,
-    output logic                 [               15:0] auction_tick_size_o,
-    output logic                                      auction_entry_valid_o,
-    output crl_pkg::crl_side_e                        auction_entry_side_o,
-    output logic                                      auction_entry_occupied_o,
-    output logic [crl_pkg::QtyW+crl_pkg::SlotW:0]     auction_entry_visible_o,
-    output logic [crl_pkg::QtyW+crl_pkg::SlotW:0]     auction_entry_hidden_o,
-    output crl_pkg::crl_auction_ctx_t                 auction_ctx_o,
-    output logic                 [ crl_pkg::TickW-1:0] auction_next_low_o,
-    output logic                 [ crl_pkg::TickW-1:0] auction_next_high_o,
-    input  logic                                      auction_step_valid_i,
-    input  crl_pkg::crl_auction_ctx_t                 auction_ctx_i,
+    output logic                                                       auction_step_valid_o,
+    output logic                                                       auction_totals_o,
+    output logic                      [            crl_pkg::TickW-1:0] auction_low_tick_o,
+    output logic                      [            crl_pkg::TickW-1:0] auction_high_tick_o,
+    output logic                                                       auction_ref_valid_o,
+    output logic                      [            crl_pkg::TickW-1:0] auction_ref_tick_o,
+    output logic                      [           crl_pkg::PriceW-1:0] auction_base_price_o,
+    output logic                      [                          15:0] auction_tick_size_o,
+    output logic                                                       auction_entry_valid_o,
+    output crl_pkg::crl_side_e                                         auction_entry_side_o,
+    output logic                                                       auction_entry_occupied_o,
+    output logic                      [crl_pkg::QtyW+crl_pkg::SlotW:0] auction_entry_visible_o,
+    output logic                      [crl_pkg::QtyW+crl_pkg::SlotW:0] auction_entry_hidden_o,
+    output crl_pkg::crl_auction_ctx_t                                  auction_ctx_o,
+    output logic                      [            crl_pkg::TickW-1:0] auction_next_low_o,
+    output logic                      [            crl_pkg::TickW-1:0] auction_next_high_o,
+    input  logic                                                       auction_step_valid_i,
+    input  crl_pkg::crl_auction_ctx_t                                  auction_ctx_i,
 
     output crl_pkg::crl_events_t events_o
 );
@@ -120,48 +120,7 @@ module crl_match #(
   import crl_pkg::*;
   import crl_match_pkg::*;
 
-  localparam int unsigned IdSlotBits = id_slot_w(Cfg);
-  localparam int unsigned TickBits = $clog2(Cfg.NumTicks);
-  localparam int unsigned FfsLatency = ffs_latency(Cfg.NumTicks);
-  localparam int unsigned FfsRowDone = 4 + FfsLatency;
-  localparam int unsigned FfsNamedDone = 6 + FfsLatency;
-
-  typedef logic [Cfg.NumTicks-1:0] bits_t;
   typedef logic [CtxW-1:0] ctx_index_t;
-
-  function automatic bits_t tick_bit(input logic [TickW-1:0] tick);
-    return bits_t'(1) << tick;
-  endfunction
-
-  function automatic bits_t above(input logic [TickW-1:0] tick);
-    return ~((tick_bit(tick) << 1) - bits_t'(1));
-  endfunction
-
-  function automatic bits_t below(input logic [TickW-1:0] tick);
-    return tick_bit(tick) - bits_t'(1);
-  endfunction
-
-  localparam logic [OrderIdW-1:0] SlotMask = OrderIdW'((64'd1 << IdSlotBits) - 64'd1);
-
-  function automatic logic [SlotW-1:0] slot_of(input logic [OrderIdW-1:0] id);
-    return SlotW'(id & SlotMask);
-  endfunction
-
-  function automatic logic slot_in_range(input logic [SlotW-1:0] slot);
-    return 32'(slot) < Cfg.NumOrders;
-  endfunction
-
-  function automatic logic searches_row(input op_kind_e kind);
-    return kind inside {OpFill, OpSweep, OpScan, OpCross};
-  endfunction
-
-  function automatic logic is_named(input op_kind_e kind);
-    return kind inside {OpNamed, OpWalk};
-  endfunction
-
-  function automatic logic searches_late(input op_kind_e kind);
-    return kind inside {OpNamed, OpWalk, OpStep};
-  endfunction
 
   // ==========================================================================
   // Slot counter and start-up
@@ -183,7 +142,7 @@ module crl_match #(
   // Scheduler and contexts
   // ==========================================================================
 
-  op_t                                    op_q             [0:LastStage];
+  op_t        [    LastStage:0]           op_q;
   logic       [    LastStage:0]           stage_valid;
   logic       [    LastStage:0][CtxW-1:0] stage_ctx;
   ctx_t       [NumContexts-1:0]           ctx;
@@ -200,10 +159,9 @@ module crl_match #(
   crl_ctx_t                               update_prog;
   op_kind_e                               update_kind;
   logic                                   update_done;
-  logic                                   drop_close;
+  logic                                   drop_valid;
+  logic       [                1:0]       drop_count;
   logic                                   drop_late;
-  logic                                   drop_younger;
-  logic       [                1:0]       drop_close_count;
 
   logic                                   walk_slot_valid;
   logic       [      SlotW-1:0]           walk_slot;
@@ -248,10 +206,10 @@ module crl_match #(
       .update_prog_i     (update_step ? step_prog : update_prog),
       .update_kind_i     (update_step ? step_kind : update_kind),
       .update_done_i     (update_done && !update_step),
-      .drop_valid_i      (drop_close),
+      .drop_valid_i      (drop_valid),
       .drop_ctx_i        (op_q[5].ctx),
-      .drop_count_i      (drop_close_count),
-      .drop_late_valid_i (drop_late && !drop_younger),
+      .drop_count_i      (drop_count),
+      .drop_late_valid_i (drop_late),
       .drop_late_ctx_i   (op_q[1].ctx),
       .walk_slot_valid_i (walk_slot_valid),
       .walk_done_i       (walk_done),
@@ -343,478 +301,107 @@ module crl_match #(
   );
 
   // ==========================================================================
-  // Pipeline requests, merged onto the RAM ports below
+  // Op stages
   // ==========================================================================
 
-  logic                        pipe_dyn_read;
-  logic            [InstW-1:0] pipe_dyn_read_index;
-  logic                        pipe_dyn_write;
-  crl_inst_dyn_t               pipe_dyn_write_data;
-  logic                        pipe_ffs_valid;
-  bits_t                       pipe_ffs_low_bits;
-  bits_t                       pipe_ffs_high_bits;
-  logic                        pipe_result_valid;
-  crl_rob_result_t             pipe_result;
+  logic                               pipe_ffs_valid;
+  logic                               pipe_result_valid;
+  crl_rob_result_t                    pipe_result;
+  logic            [Cfg.NumTicks-1:0] bid_row5;
+  logic            [Cfg.NumTicks-1:0] bitmap_wdata9;
+  crl_side_e                          side2;
+  logic            [       TickW-1:0] tick3;
+  logic                               reads_order6;
+  logic                               named_ok2;
+  logic            [       InstW-1:0] named_instrument2;
+  logic                               dyn_write;
+  crl_inst_dyn_t                      dyn_write_data;
 
-  // ==========================================================================
-  // Snoops
-  // ==========================================================================
-
-  // Every op keeps its own copy of its instrument's dynamic row and top row
-  // from its read to its write at c10. A write by an older op in between
-  // replaces the copy, so the copy ends as the youngest value.
-  logic                      snoop_last_q;
-  logic          [InstW-1:0] snoop_last_index_q;
-  crl_inst_dyn_t             snoop_last_dyn_q;
-  top_t                      snoop_last_top_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      snoop_last_q       <= 1'b0;
-      snoop_last_index_q <= '0;
-      snoop_last_dyn_q   <= '0;
-      snoop_last_top_q   <= '0;
-    end else begin
-      snoop_last_q       <= pipe_dyn_write;
-      snoop_last_index_q <= op_q[10].instrument;
-      snoop_last_dyn_q   <= pipe_dyn_write_data;
-      snoop_last_top_q   <= top_write_data;
-    end
-  end
-
-  function automatic op_t snoop(input op_t op, input logic capture);
-    op_t out;
-    out = op;
-    if (capture) begin
-      out.dyn = dyn_read_data_i;
-      out.top = top_read_data;
-      if (snoop_last_q && snoop_last_index_q == op.instrument) begin
-        out.dyn = snoop_last_dyn_q;
-        out.top = snoop_last_top_q;
-      end
-    end
-    if (pipe_dyn_write && op_q[10].instrument == op.instrument) begin
-      out.dyn = pipe_dyn_write_data;
-      out.top = top_write_data;
-    end
-    return out;
-  endfunction
-
-  // A named op's links are read at c0, before the link writes of the ops
-  // issued 4 and 8 cycles ahead of it (its c5 and c1), so its copies take
-  // every write to its own slot until c8.
-  function automatic op_t snoop_links(input op_t op);
-    op_t out;
-    out = op;
-    if (is_named(op.kind) && op_q[9].valid) begin
-      if (op_q[9].next_we && op_q[9].next_addr == op.slot) begin
-        out.next_slot = op_q[9].next_data;
-        out.next_hit  = 1'b1;
-      end
-      if (op_q[9].prev_we && op_q[9].prev_addr == op.slot) begin
-        out.prev_slot = op_q[9].prev_data;
-        out.prev_hit  = 1'b1;
-      end
-    end
-    return out;
-  endfunction
-
-  // Search results land at c6 or c7 for a row read at c2, and at c8 or c9
-  // for a named op's row
-  function automatic op_t with_ffs(input op_t op, input int unsigned stage);
-    op_t out;
-    out = op;
-    if ((stage == FfsRowDone && searches_row(op.kind)) ||
-        (stage == FfsNamedDone && searches_late(op.kind))) begin
-      out.low_found  = ffs_low_found_i;
-      out.low_tick   = ffs_low_index_i;
-      out.high_found = ffs_high_found_i;
-      out.high_tick  = ffs_high_index_i;
-    end
-    return out;
-  endfunction
-
-  // ==========================================================================
-  // Pick: op_q[0]
-  // ==========================================================================
-
-  op_t op0;
-
-  always_comb begin
-    op0            = '0;
-    op0.valid      = sched_valid;
-    op0.spec       = sched_spec;
-    op0.follows    = sched_follows;
-    op0.first      = sched_first;
-    op0.ctx        = sched_ctx;
-    op0.kind       = sched_kind;
-    op0.chain      = searches_row(sched_kind);
-    op0.instrument = sched_context.msg.instrument;
-    op0.agg        = sched_context.agg;
-    op0.slot       = (sched_kind == OpWalk) ? walk_slot : slot_of(sched_context.msg.order_id);
-    op0.prog       = sched_context.prog;
-    if (sched_follows) begin
-      op0.side = op_q[3].side;
-    end
-  end
-
-  // ==========================================================================
-  // c1: instrument rows, first-op resolution
-  // ==========================================================================
-
-  op_t  op_c1;
-  op_t  op_resolved;
-  op_t  op_d2;
-  ctx_t ctx1;
-
-  assign ctx1 = ctx[op_q[1].ctx];
-  assign op_c1 = snoop(op_q[1], op_q[1].kind != OpWalk);
-
-  crl_match_resolve #(
+  crl_match_pipe #(
       .Cfg(Cfg)
-  ) u_resolve (
-      .op_i (op_c1),
-      .ctx_i(ctx1),
-      .op_o (op_resolved)
-  );
-
-  // A speculative op issued 8 cycles after its predecessor sees the
-  // predecessor's outcome in the context here, at the predecessor's c9.
-  assign drop_late = op_q[1].valid && op_q[1].spec && !op_q[1].follows &&
-                    (ctx1.done || ctx1.next_kind != op_q[1].kind);
-
-  assign drop_younger = drop_close && op_q[1].valid && op_q[1].ctx == op_q[5].ctx;
-
-  always_comb begin
-    op_d2 = snoop_links(op_resolved);
-    if (drop_late || drop_younger) begin
-      op_d2.valid = 1'b0;
-    end
-  end
-
-  // ==========================================================================
-  // c2: named-order check, link data
-  // ==========================================================================
-
-  op_t        op_c2;
-  op_t        op_d3;
-  logic       named_ok;
-  crl_order_t row2;
-
-  // A sweep that empties the best bid has cancelled every bid, so its
-  // follower moves on to the best ask.
-  logic to_sells2;
-
-  assign to_sells2 = op_q[2].follows && op_q[2].kind == OpSweep && op_q[6].side == SideBuy &&
-                     !op_q[6].find && op_q[6].level.count == LevelCountW'(1) &&
-                     op_q[6].top.bid_valid && op_q[6].tick == op_q[6].top.bid_tick;
-
-  always_comb begin
-    op_c2 = op_q[2];
-    if (!op_q[2].next_hit) op_c2.next_slot = next_rdata_i;
-    if (!op_q[2].prev_hit) op_c2.prev_slot = prev_rdata_i;
-    if (to_sells2) op_c2.side = SideSell;
-    op_c2 = snoop(snoop_links(op_c2), 1'b0);
-  end
-
-  crl_match_named #(
-      .Cfg(Cfg)
-  ) u_named (
-      .op_i         (op_c2),
-      .ctx_i        (ctx[op_q[2].ctx]),
-      .order_rdata_i(order_rdata_i),
-      .op_o         (op_d3),
-      .named_ok_o   (named_ok),
-      .row_o        (row2)
-  );
-
-  // ==========================================================================
-  // c3: level tick of a follower
-  // ==========================================================================
-
-  // A speculative op issued 4 cycles after its predecessor reads its level
-  // before the predecessor's outcome. It stays on the predecessor's tick
-  // when the head order can leave the front of the queue without emptying
-  // the level, and otherwise takes the next tick of the predecessor's search.
-  op_t              pred7;
-  ctx_t             ctx7;
-  logic             keep_tick3;
-  logic [TickW-1:0] next_tick7;
-  logic [TickW-1:0] tick3;
-  op_t              op_d4;
-
-  assign pred7 = with_ffs(op_q[7], 7);
-  assign ctx7 = ctx[op_q[7].ctx];
-  assign next_tick7 = (pred7.side == SideSell || pred7.kind == OpSweep) ? pred7.low_tick :
-                      pred7.high_tick;
-
-  always_comb begin
-    unique case (pred7.kind)
-      OpFill, OpCross: keep_tick3 = (pred7.level.count > LevelCountW'(1)) || (pred7.level.hidden != '0);
-      OpScan: begin
-        if (pred7.agg.stp_mode != StpNone && pred7.agg.stp_group != '0) begin
-          keep_tick3 = pred7.at_head ? (pred7.level.count > LevelCountW'(1)) : (ctx7.prog.count > 32'd1);
-        end else begin
-          keep_tick3 = 1'b0;
-        end
-      end
-      default: keep_tick3 = !pred7.find && (pred7.level.count > LevelCountW'(1));
-    endcase
-  end
-
-  always_comb begin
-    tick3 = op_q[3].tick;
-    if (op_q[3].follows) begin
-      if (op_q[3].side != pred7.side) begin
-        tick3 = pred7.top.ask_tick;
-      end else begin
-        tick3 = keep_tick3 ? pred7.tick : next_tick7;
-      end
-    end
-  end
-
-  always_comb begin
-    op_d4      = snoop_links(snoop(op_q[3], op_q[3].kind == OpWalk));
-    op_d4.tick = tick3;
-  end
-
-  // ==========================================================================
-  // c4: bitmap row of the op's side, search
-  // ==========================================================================
-
-  op_t   op_d5;
-  bits_t bits_q [5:9];
-  bits_t bits5;
-
-  always_comb begin
-    op_d5 = snoop_links(snoop(op_q[4], 1'b0));
-  end
-
-  // ==========================================================================
-  // c5: level entry, bypass, head slot, follower drop
-  // ==========================================================================
-
-  op_t        op_d6;
-  ctx_t       ctx5;
-  crl_level_t level5;
-  logic       level_hit5;
-  logic       bitmap_hit5;
-  logic       level_start5;
-
-  assign ctx5 = ctx[op_q[5].ctx];
-
-  assign level_hit5 = op_q[9].valid && op_q[9].level_we &&
-                      op_q[9].instrument == op_q[5].instrument && op_q[9].side == op_q[5].side &&
-                      op_q[9].tick == op_q[5].tick;
-  assign bitmap_hit5 = op_q[9].valid && op_q[9].bitmap_we &&
-                       op_q[9].instrument == op_q[5].instrument && op_q[9].side == op_q[5].side;
-  assign level5 = level_hit5 ? op_q[9].level : level_rdata_i;
-
-  always_comb begin
-    bits5 = is_named(op_q[5].kind) ? bitmap_read_data_i : bits_q[5];
-    if (bitmap_hit5) begin
-      bits5 = bits_q[9];
-    end
-  end
-
-  assign level_start5 = op_q[5].chain ? ctx5.prog.flags[FlagLevelStart] : op_q[5].at_head;
-
-  // The predecessor's outcome is in the context from its c9, which is here
-  assign drop_close = op_q[5].valid && op_q[5].follows &&
-                     (ctx5.done || ctx5.next_kind != op_q[5].kind ||
-                      ctx5.prog.cursor_tick != op_q[5].tick ||
-                      (op_q[5].kind == OpSweep && ctx5.prog.flags[FlagFind]) ||
-                      (op_q[5].kind inside {OpSweep, OpCross} &&
-                       ctx5.prog.flags[FlagSideSell] != (op_q[5].side == SideSell)));
-
-  assign drop_close_count = drop_younger ? 2'd2 : 2'd1;
-
-  always_comb begin
-    op_d6        = snoop_links(snoop(op_q[5], 1'b0));
-    op_d6.level  = level5;
-    op_d6.exists = bits5[op_q[5].tick[TickBits-1:0]];
-    if (searches_row(op_q[5].kind)) begin
-      op_d6.at_head = (op_q[5].kind inside {OpFill, OpCross}) || level_start5;
-      op_d6.slot    = op_d6.at_head ? level5.head : ctx5.prog.cursor_slot;
-    end
-    if (drop_close) begin
-      op_d6.valid = 1'b0;
-    end
-  end
-
-  // ==========================================================================
-  // c6 and c7: head order read, named search
-  // ==========================================================================
-
-  op_t  op_d7;
-  op_t  op_d8;
-  logic reads_order6;
-
-  assign reads_order6 = op_q[6].valid && !op_q[6].find &&
-                        ((op_q[6].kind inside {OpFill, OpSweep, OpCross}) ||
-                         (op_q[6].kind == OpScan &&
-                          op_q[6].agg.stp_mode != StpNone && op_q[6].agg.stp_group != '0));
-
-  always_comb begin
-    op_d7 = snoop_links(snoop(with_ffs(op_q[6], 6), 1'b0));
-    op_d7.upper_occupied = {bitmap_read_data_i[op_q[6].upper[TickBits-1:0]],
-                            bits_q[6][op_q[6].upper[TickBits-1:0]]};
-    op_d8 = snoop_links(snoop(with_ffs(op_q[7], 7), 1'b0));
-  end
-
-  // Rows read at c2 enter the search at c4, named rows and the two rows of a
-  // scan step at c6
-  logic  search_row4;
-  logic  search_named6;
-  bits_t step_bits6;
-
-  assign search_row4 = op_q[4].valid && searches_row(op_q[4].kind);
-  assign search_named6 = op_q[6].valid && searches_late(op_q[6].kind);
-  assign pipe_ffs_valid = search_row4 || search_named6;
-  assign step_bits6 = bits_q[6] | bitmap_read_data_i;
-
-  always_comb begin
-    if (search_named6 && op_q[6].kind == OpStep) begin
-      pipe_ffs_low_bits  = step_bits6 & above(op_q[6].tick) & ~above(op_q[6].upper);
-      pipe_ffs_high_bits = step_bits6 & below(op_q[6].upper) & ~below(op_q[6].tick);
-    end else if (search_named6) begin
-      pipe_ffs_low_bits  = bits_q[6] & above(op_q[6].tick);
-      pipe_ffs_high_bits = bits_q[6] & below(op_q[6].tick);
-    end else begin
-      pipe_ffs_low_bits  = op_q[4].find ? bitmap_read_data_i :
-                           bitmap_read_data_i & above(op_q[4].tick);
-      pipe_ffs_high_bits = bitmap_read_data_i & below(op_q[4].tick);
-    end
-
-    // A sweep has cancelled every bid below its tick, but the row read at c2
-    // can still hold the bit that the op 4 cycles ahead clears at c9.
-    if (!search_named6 && op_q[4].kind == OpSweep) begin
-      pipe_ffs_high_bits = '0;
-    end
-  end
-
-  // ==========================================================================
-  // c8: head order data, fill and self-trade arithmetic, writes, outcome
-  // ==========================================================================
-
-  ctx_t        ctx8;
-  op_t         op_exec;
-  op_t         op_d9;
-  bits_t       bitmap_wdata8;
-  logic        has_result8;
-  crl_result_t result8;
-
-  assign ctx8 = ctx[op_q[8].ctx];
-
-  crl_match_exec #(
-      .Cfg(Cfg)
-  ) u_exec (
-      .op_i          (with_ffs(op_q[8], 8)),
-      .ctx_i         (ctx8),
-      .order_rdata_i (order_rdata_i),
-      .next_rdata_i  (next_rdata_i),
-      .bits_i        (bits_q[8]),
-      .op_o          (op_exec),
-      .bitmap_wdata_o(bitmap_wdata8),
-      .update_prog_o (update_prog),
-      .update_kind_o (update_kind),
-      .update_done_o (update_done),
-      .result_valid_o(has_result8),
-      .result_o      (result8)
+  ) u_pipe (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .pick_valid_i       (sched_valid),
+      .pick_ctx_i         (sched_ctx),
+      .pick_kind_i        (sched_kind),
+      .pick_first_i       (sched_first),
+      .pick_spec_i        (sched_spec),
+      .pick_follows_i     (sched_follows),
+      .pick_context_i     (sched_context),
+      .walk_slot_i        (walk_slot),
+      .ctx_i              (ctx),
+      .dyn_read_data_i    (dyn_read_data_i),
+      .top_read_data_i    (top_read_data),
+      .dyn_write_i        (dyn_write),
+      .dyn_write_data_i   (dyn_write_data),
+      .top_write_data_i   (top_write_data),
+      .order_rdata_i      (order_rdata_i),
+      .next_rdata_i       (next_rdata_i),
+      .prev_rdata_i       (prev_rdata_i),
+      .level_rdata_i      (level_rdata_i),
+      .bitmap_read_data_i (bitmap_read_data_i),
+      .ffs_valid_o        (pipe_ffs_valid),
+      .ffs_low_bits_o     (ffs_low_bits_o),
+      .ffs_high_bits_o    (ffs_high_bits_o),
+      .ffs_low_found_i    (ffs_low_found_i),
+      .ffs_low_index_i    (ffs_low_index_i),
+      .ffs_high_found_i   (ffs_high_found_i),
+      .ffs_high_index_i   (ffs_high_index_i),
+      .op_o               (op_q),
+      .bid_row5_o         (bid_row5),
+      .bitmap_wdata9_o    (bitmap_wdata9),
+      .side2_o            (side2),
+      .tick3_o            (tick3),
+      .reads_order6_o     (reads_order6),
+      .named_ok2_o        (named_ok2),
+      .named_instrument2_o(named_instrument2),
+      .drop_valid_o       (drop_valid),
+      .drop_count_o       (drop_count),
+      .drop_late_o        (drop_late),
+      .update_prog_o      (update_prog),
+      .update_kind_o      (update_kind),
+      .update_done_o      (update_done),
+      .result_valid_o     (pipe_result_valid),
+      .result_o           (pipe_result)
   );
 
   assign update_valid = (op_q[8].valid && op_q[8].kind != OpStep) || update_step;
   assign update_ctx   = update_step ? op_q[10].ctx : op_q[8].ctx;
-  assign op_d9        = snoop(op_exec, 1'b0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pipe_result_valid <= 1'b0;
-      pipe_result       <= '0;
-    end else begin
-      pipe_result_valid <= op_q[8].valid && has_result8;
-      if (has_result8) begin
-        pipe_result.rob_index <= ctx8.msg.rob_index;
-        pipe_result.result    <= result8;
-      end
-    end
-  end
 
   // ==========================================================================
-  // c9: writes, new best ticks
+  // Array and instrument row requests
   // ==========================================================================
-
-  op_t  op_d10;
-  top_t top9;
-
-  crl_match_best u_best (
-      .op_i (with_ffs(op_q[9], 9)),
-      .top_o(top9)
-  );
-
-  always_comb begin
-    op_d10     = snoop(with_ffs(op_q[9], 9), 1'b0);
-    op_d10.top = top9;
-  end
-
-  // ==========================================================================
-  // Stage registers
-  // ==========================================================================
-
-  always_ff @(posedge clk_i) begin
-    bits_q[5] <= bitmap_read_data_i;
-    bits_q[6] <= bits5;
-    bits_q[7] <= bits_q[6];
-    bits_q[8] <= bits_q[7];
-    bits_q[9] <= bitmap_wdata8;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int stage = 0; stage <= LastStage; stage++) begin
-        op_q[stage] <= '0;
-      end
-    end else begin
-      op_q[0]  <= op0;
-      op_q[1]  <= snoop(op_q[0], 1'b0);
-      op_q[2]  <= op_d2;
-      op_q[3]  <= op_d3;
-      op_q[4]  <= op_d4;
-      op_q[5]  <= op_d5;
-      op_q[6]  <= op_d6;
-      op_q[7]  <= op_d7;
-      op_q[8]  <= op_d8;
-      op_q[9]  <= op_d9;
-      op_q[10] <= op_d10;
-      op_q[11] <= op_q[10];
-    end
-  end
-
-  // ==========================================================================
-  // Array requests
-  // ==========================================================================
-
-  logic named_read0;
-  logic reads_bitmap2;
-  logic reads_bitmap3;
-  logic reads_level3;
-  logic writes9;
-
-  assign writes9 = op_q[9].valid;
 
   crl_match_ports #(
       .Cfg(Cfg)
   ) u_ports (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
       .op0_i              (op_q[0]),
       .op2_i              (op_q[2]),
       .op3_i              (op_q[3]),
       .op4_i              (op_q[4]),
       .op6_i              (op_q[6]),
       .op9_i              (op_q[9]),
-      .side2_i            (op_c2.side),
+      .op10_i             (op_q[10]),
+      .side2_i            (side2),
       .tick3_i            (tick3),
       .reads_order6_i     (reads_order6),
-      .bitmap_wdata9_i    (bits_q[9]),
+      .bitmap_wdata9_i    (bitmap_wdata9),
+      .named_ok2_i        (named_ok2),
+      .named_instrument2_i(named_instrument2),
+      .ctx_i              (ctx),
+      .dyn_read_o         (dyn_read_o),
+      .dyn_read_index_o   (dyn_read_index_o),
+      .dyn_write_o        (dyn_write),
+      .dyn_write_index_o  (dyn_write_index_o),
+      .dyn_write_data_o   (dyn_write_data),
+      .top_read_o         (top_read),
+      .top_read_index_o   (top_read_index),
+      .top_write_o        (top_write),
+      .top_write_index_o  (top_write_index),
+      .top_write_data_o   (top_write_data),
       .order_req_o        (order_req_o),
       .order_we_o         (order_we_o),
       .order_addr_o       (order_addr_o),
@@ -836,48 +423,8 @@ module crl_match #(
       .bitmap_read_row_o  (bitmap_read_row_o),
       .bitmap_write_o     (bitmap_write_o),
       .bitmap_write_row_o (bitmap_write_row_o),
-      .bitmap_write_data_o(bitmap_write_data_o),
-      .named_read0_o      (named_read0),
-      .reads_bitmap2_o    (reads_bitmap2),
-      .reads_bitmap3_o    (reads_bitmap3),
-      .reads_level3_o     (reads_level3)
+      .bitmap_write_data_o(bitmap_write_data_o)
   );
-
-  // Instrument rows: c0, or c2 for a walked order, and written at c10
-  always_comb begin
-    pipe_dyn_read       = op_q[0].valid && op_q[0].kind != OpWalk;
-    pipe_dyn_read_index = op_q[0].instrument;
-    if (op_q[2].valid && op_q[2].kind == OpWalk && named_ok) begin
-      pipe_dyn_read       = 1'b1;
-      pipe_dyn_read_index = row2.instrument;
-    end
-    top_read       = pipe_dyn_read;
-    top_read_index = pipe_dyn_read_index;
-
-    pipe_dyn_write      = op_q[10].valid && op_q[10].dyn_we;
-    top_write           = op_q[10].valid && op_q[10].top_we;
-    top_write_index     = op_q[10].instrument;
-    top_write_data      = op_q[10].top;
-    pipe_dyn_write_data = op_q[10].dyn;
-    if (op_q[10].kind == OpDyn) begin
-      unique case (ctx[op_q[10].ctx].msg.kind)
-        BkState: pipe_dyn_write_data.state = ctx[op_q[10].ctx].msg.state;
-        BkRefPrice: begin
-          pipe_dyn_write_data.ref_valid = 1'b1;
-          pipe_dyn_write_data.ref_tick  = ctx[op_q[10].ctx].msg.tick;
-          pipe_dyn_write_data.ref_price = ctx[op_q[10].ctx].msg.price;
-        end
-        default: ;
-      endcase
-    end else begin
-      pipe_dyn_write_data.book_changed = 1'b1;
-      if (op_q[10].trade) begin
-        pipe_dyn_write_data.last_price = (op_q[10].kind == OpCross) ?
-                                         ctx[op_q[10].ctx].prog.auction.best_price :
-                                         op_q[10].row.price;
-      end
-    end
-  end
 
   // ==========================================================================
   // Auction scan steps
@@ -898,7 +445,7 @@ module crl_match #(
       .op8_i                   (op_q[8]),
       .op10_i                  (op_q[10]),
       .op11_i                  (op_q[11]),
-      .bid_row5_i              (bits_q[5]),
+      .bid_row5_i              (bid_row5),
       .row_i                   (bitmap_read_data_i),
       .level_i                 (level_rdata_i),
       .update_o                (update_step),
@@ -929,7 +476,6 @@ module crl_match #(
       .result_o                (step_result),
       .result_valid_o          (step_done)
   );
-
   // The search units answer at a fixed latency, so their valid flags are not read
   logic unused_ffs_valid;
   assign unused_ffs_valid = ^{ffs_low_valid_i, ffs_high_valid_i};
@@ -939,20 +485,14 @@ module crl_match #(
   // ==========================================================================
 
   always_comb begin
-    dyn_read_o        = pipe_dyn_read;
-    dyn_read_index_o  = pipe_dyn_read_index;
-    dyn_write_o       = pipe_dyn_write;
-    dyn_write_index_o = op_q[10].instrument;
-    dyn_write_data_o  = pipe_dyn_write_data;
-
-    ffs_low_valid_o   = pipe_ffs_valid;
-    ffs_low_bits_o    = pipe_ffs_low_bits;
-    ffs_high_valid_o  = pipe_ffs_valid;
-    ffs_high_bits_o   = pipe_ffs_high_bits;
+    dyn_write_o      = dyn_write;
+    dyn_write_data_o = dyn_write_data;
+    ffs_low_valid_o  = pipe_ffs_valid;
+    ffs_high_valid_o = pipe_ffs_valid;
 
     // Records leave at c9, and a scan step's at c14, so they never meet
-    result_valid_o    = pipe_result_valid || step_done;
-    result_o          = step_done ? step_result : pipe_result;
+    result_valid_o   = pipe_result_valid || step_done;
+    result_o         = step_done ? step_result : pipe_result;
   end
 
   always_comb begin
@@ -960,70 +500,13 @@ module crl_match #(
     events_o.fill = result_valid_o && (result_o.result.kind == ResFill);
   end
 
-  // Fields of the wide structs that the stages here do not read
-  logic unused_fields;
-  assign unused_fields = ^{sched_context, ctx5, ctx7, pred7, row2, op_q[11]};
-
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Fixed offsets keep every single-ported array at one access per cycle
-  a_order_one_op :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {named_read0, reads_order6, writes9 && op_q[9].order_we}
-  ));
-
-  a_next_one_op :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {named_read0, reads_order6, writes9 && op_q[9].next_we}
-  ));
-
-  a_prev_one_op :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {named_read0, writes9 && op_q[9].prev_we}
-  ));
-
-  a_level_one_op :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {reads_level3, writes9 && op_q[9].level_we}
-  ));
-
-  a_bitmap_one_op :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {reads_bitmap2, reads_bitmap3, writes9 && op_q[9].bitmap_we}
-  ));
-
-  a_dyn_read_one_op :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(op_q[0].valid && op_q[0].kind != OpWalk && op_q[2].valid && op_q[2].kind == OpWalk));
-
-  a_one_search_input :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(search_row4 && search_named6));
-
-  a_follower_has_pred :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      op_q[3].valid && op_q[3].follows |->
-      op_q[7].valid && op_q[7].ctx == op_q[3].ctx && op_q[7].kind == op_q[3].kind);
-
-  // A named row read at c0 misses the order writes at its c1 and c5
-  a_named_read_no_pending :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(op_q[9].valid && op_q[9].order_we &&
-        ((op_q[1].valid && is_named(op_q[1].kind) && op_q[1].ctx == op_q[9].ctx &&
-          op_q[1].slot == op_q[9].order_addr) ||
-         (op_q[5].valid && is_named(op_q[5].kind) && op_q[5].ctx == op_q[9].ctx &&
-          op_q[5].slot == op_q[9].order_addr))));
-
   a_one_result :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(pipe_result_valid && step_done));
-
-
-
-  a_fill_level_not_empty :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      op_q[8].valid && op_q[8].kind == OpFill |-> op_q[8].level.count != '0);
 `endif
 
 endmodule

@@ -1,22 +1,41 @@
 // ============================================================================
 // crl_match_ports.sv
-// Book array requests at their fixed op offsets
+// Book array and instrument row requests at fixed op offsets
 // ============================================================================
 
 module crl_match_ports #(
     parameter crl_pkg::crl_cfg_t Cfg = crl_pkg::CfgDefault
 ) (
+    input logic clk_i,
+    input logic rst_ni,
+
     // Stage registers and the c2 and c3 choices of the pipeline
-    input crl_match_pkg::op_t                      op0_i,
-    input crl_match_pkg::op_t                      op2_i,
-    input crl_match_pkg::op_t                      op3_i,
-    input crl_match_pkg::op_t                      op4_i,
-    input crl_match_pkg::op_t                      op6_i,
-    input crl_match_pkg::op_t                      op9_i,
-    input crl_pkg::crl_side_e                      side2_i,
-    input logic               [crl_pkg::TickW-1:0] tick3_i,
-    input logic                                    reads_order6_i,
-    input logic               [  Cfg.NumTicks-1:0] bitmap_wdata9_i,
+    input crl_match_pkg::op_t                                   op0_i,
+    input crl_match_pkg::op_t                                   op2_i,
+    input crl_match_pkg::op_t                                   op3_i,
+    input crl_match_pkg::op_t                                   op4_i,
+    input crl_match_pkg::op_t                                   op6_i,
+    input crl_match_pkg::op_t                                   op9_i,
+    input crl_match_pkg::op_t                                   op10_i,
+    input crl_pkg::crl_side_e                                   side2_i,
+    input logic                [            crl_pkg::TickW-1:0] tick3_i,
+    input logic                                                 reads_order6_i,
+    input logic                [              Cfg.NumTicks-1:0] bitmap_wdata9_i,
+    input logic                                                 named_ok2_i,
+    input logic                [            crl_pkg::InstW-1:0] named_instrument2_i,
+    input crl_match_pkg::ctx_t [crl_match_pkg::NumContexts-1:0] ctx_i,
+
+    // Instrument dynamic rows and book top rows
+    output logic                                        dyn_read_o,
+    output logic                   [crl_pkg::InstW-1:0] dyn_read_index_o,
+    output logic                                        dyn_write_o,
+    output logic                   [crl_pkg::InstW-1:0] dyn_write_index_o,
+    output crl_pkg::crl_inst_dyn_t                      dyn_write_data_o,
+    output logic                                        top_read_o,
+    output logic                   [crl_pkg::InstW-1:0] top_read_index_o,
+    output logic                                        top_write_o,
+    output logic                   [crl_pkg::InstW-1:0] top_write_index_o,
+    output crl_match_pkg::top_t                         top_write_data_o,
 
     // Order data
     output logic                                     order_req_o,
@@ -46,13 +65,7 @@ module crl_match_ports #(
     output logic [crl_pkg::InstW:0] bitmap_read_row_o,
     output logic                    bitmap_write_o,
     output logic [crl_pkg::InstW:0] bitmap_write_row_o,
-    output logic [Cfg.NumTicks-1:0] bitmap_write_data_o,
-
-    // Requests by offset, for the one-request checks
-    output logic named_read0_o,
-    output logic reads_bitmap2_o,
-    output logic reads_bitmap3_o,
-    output logic reads_level3_o
+    output logic [Cfg.NumTicks-1:0] bitmap_write_data_o
 );
 
   import crl_pkg::*;
@@ -143,12 +156,84 @@ module crl_match_ports #(
     bitmap_write_data_o = bitmap_wdata9_i;
   end
 
-  assign named_read0_o   = named_read0;
-  assign reads_bitmap2_o = reads_bitmap2;
-  assign reads_bitmap3_o = reads_bitmap3;
-  assign reads_level3_o  = reads_level3;
+  // Instrument rows: c0, or c2 for a walked order, and written at c10
+  always_comb begin
+    dyn_read_o       = op0_i.valid && op0_i.kind != OpWalk;
+    dyn_read_index_o = op0_i.instrument;
+    if (op2_i.valid && op2_i.kind == OpWalk && named_ok2_i) begin
+      dyn_read_o       = 1'b1;
+      dyn_read_index_o = named_instrument2_i;
+    end
+    top_read_o       = dyn_read_o;
+    top_read_index_o = dyn_read_index_o;
+
+    dyn_write_o       = op10_i.valid && op10_i.dyn_we;
+    dyn_write_index_o = op10_i.instrument;
+    top_write_o       = op10_i.valid && op10_i.top_we;
+    top_write_index_o = op10_i.instrument;
+    top_write_data_o  = op10_i.top;
+    dyn_write_data_o  = op10_i.dyn;
+    if (op10_i.kind == OpDyn) begin
+      unique case (ctx_i[op10_i.ctx].msg.kind)
+        BkState: dyn_write_data_o.state = ctx_i[op10_i.ctx].msg.state;
+        BkRefPrice: begin
+          dyn_write_data_o.ref_valid = 1'b1;
+          dyn_write_data_o.ref_tick  = ctx_i[op10_i.ctx].msg.tick;
+          dyn_write_data_o.ref_price = ctx_i[op10_i.ctx].msg.price;
+        end
+        default: ;
+      endcase
+    end else begin
+      dyn_write_data_o.book_changed = 1'b1;
+      if (op10_i.trade) begin
+        dyn_write_data_o.last_price = (op10_i.kind == OpCross) ?
+                                      ctx_i[op10_i.ctx].prog.auction.best_price :
+                                      op10_i.row.price;
+      end
+    end
+  end
 
   logic unused_fields;
-  assign unused_fields = ^{op0_i, op2_i, op3_i, op4_i, op6_i, op9_i};
+  assign unused_fields = ^{op0_i, op2_i, op3_i, op4_i, op6_i, op9_i, op10_i, ctx_i};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  logic writes9;
+
+  assign writes9 = op9_i.valid;
+
+  // Fixed offsets keep every single-ported array at one access per cycle
+  a_order_one_op :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {named_read0, reads_order6_i, writes9 && op9_i.order_we}
+  ));
+
+  a_next_one_op :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {named_read0, reads_order6_i, writes9 && op9_i.next_we}
+  ));
+
+  a_prev_one_op :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {named_read0, writes9 && op9_i.prev_we}
+  ));
+
+  a_level_one_op :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {reads_level3, writes9 && op9_i.level_we}
+  ));
+
+  a_bitmap_one_op :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {reads_bitmap2, reads_bitmap3, writes9 && op9_i.bitmap_we}
+  ));
+
+  a_dyn_read_one_op :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(op0_i.valid && op0_i.kind != OpWalk && op2_i.valid && op2_i.kind == OpWalk));
+`endif
 
 endmodule

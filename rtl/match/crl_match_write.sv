@@ -1,6 +1,6 @@
 // ============================================================================
 // crl_match_write.sv
-// Book writes and result record of an op at c8
+// Book writes and progress of an op at c8
 // ============================================================================
 
 module crl_match_write #(
@@ -38,11 +38,6 @@ module crl_match_write #(
 
   function automatic logic [SlotW-1:0] slot_of(input logic [OrderIdW-1:0] id);
     return SlotW'(id & SlotMask);
-  endfunction
-
-  function automatic logic [OrderIdW-1:0] id_of(input logic [15:0] generation,
-                                                input logic [SlotW-1:0] slot);
-    return (OrderIdW'(generation) << IdSlotBits) | (OrderIdW'(slot) & SlotMask);
   endfunction
 
 
@@ -290,246 +285,30 @@ module crl_match_write #(
         bits_i & ~tick_bit(op6.tick);
   end
 
-  // Uncross volume and imbalance of the record op
-  logic [63:0] auction_volume6;
-  logic [63:0] auction_imbalance6;
-
-  assign auction_volume6    = 64'(prog6.auction.best_volume);
-  assign auction_imbalance6 = 64'(prog6.auction.best_imbalance);
-
-  // A market remainder stopped by an active price band
-  logic band_set6;
-
-  if (Cfg.EnPriceBand) begin : gen_band
-    assign band_set6 = ctx6.msg.band_ticks != '0 && op6.dyn.ref_valid;
-  end else begin : gen_no_band
-    assign band_set6 = 1'b0;
-  end
-
   // Result record
   logic        has_result6;
   crl_result_t result6;
-  crl_result_t aggressor_cancel6;
-  crl_reason_e mass_reason6;
 
-  // Cancel of the aggressor's remainder
-  always_comb begin
-    aggressor_cancel6               = '0;
-    aggressor_cancel6.instrument    = op6.instrument;
-    aggressor_cancel6.state         = op6.dyn.state;
-    aggressor_cancel6.kind          = ResCancel;
-    aggressor_cancel6.reason        = RsnSelfTrade;
-    aggressor_cancel6.order_id      = op6.agg.id;
-    aggressor_cancel6.order_session = op6.agg.session;
-    aggressor_cancel6.price         = op6.agg.price;
-    aggressor_cancel6.quantity      = prog6.remaining;
-    aggressor_cancel6.flags.side    = op6.agg.side;
-    aggressor_cancel6.flags.last    = 1'b1;
-    aggressor_cancel6.pool_op       = PoolFree;
-  end
-
-  assign mass_reason6 = (ctx6.msg.aux_qty[7:0] != 8'h00) ? crl_reason_e'(ctx6.msg.aux_qty[7:0]) :
-                        RsnMassCancel;
-
-  always_comb begin
-    has_result6        = op6.valid;
-    result6            = '0;
-    result6.instrument = op6.instrument;
-    result6.state      = op6.dyn.state;
-
-    unique case (op6.kind)
-      OpReject: begin
-        result6.kind          = ResReject;
-        result6.reason        = op6.reason;
-        result6.order_id      = ctx6.msg.order_id;
-        result6.order_session = ctx6.msg.session;
-        result6.flags.last    = !walks_session(ctx6.msg.kind, ctx6.msg.quantity[0]);
-        result6.pool_op       = op6.reject_free ? PoolFree : PoolNone;
-        if (walks_session(ctx6.msg.kind, ctx6.msg.quantity[0])) begin
-          result6.order_id   = OrderIdW'(op6.slot);
-          result6.instrument = ctx6.msg.instrument;
-        end
-      end
-
-      OpScanEnd: begin
-        result6.kind          = ResReject;
-        result6.reason        = op6.agg.fok ? RsnFokUnfilled : RsnMinQtyUnmet;
-        result6.order_id      = ctx6.msg.order_id;
-        result6.order_session = ctx6.msg.session;
-        result6.flags.last    = 1'b1;
-        result6.pool_op       = PoolFree;
-      end
-
-      OpScan: begin
-        result6.kind          = ResStep;
-        result6.order_id      = ctx6.msg.order_id;
-        result6.order_session = ctx6.msg.session;
-        result6.quantity      = scan_sum;
-      end
-
-      OpRemainder: begin
-        result6 = aggressor_cancel6;
-        result6.reason = prog6.flags[FlagStpCancel] ? RsnSelfTrade :
-                         !op6.agg.market ? RsnIocRemainder :
-                         (prog6.flags[FlagBlocked] && band_set6) ?
-                         RsnBandRemainder : RsnMarketRemainder;
-      end
-
-      OpPlace: begin
-        result6.kind          = ResPlace;
-        result6.order_id      = op6.agg.id;
-        result6.order_session = op6.agg.session;
-        result6.price         = op6.agg.price;
-        result6.leaves        = prog6.remaining;
-        result6.display       = place_visible;
-        result6.flags.side    = op6.agg.side;
-        result6.flags.last    = 1'b1;
-        result6.pool_op       = op6.agg.modify ? PoolNone : PoolLink;
-      end
-
-      OpFill: begin
-        result6.order_id          = id_of(op6.row.generation, op6.slot);
-        result6.order_session     = op6.row.session;
-        result6.price             = op6.row.price;
-        result6.flags.side        = op6.row.side;
-        result6.flags.was_resting = 1'b1;
-        unique case (op6.action)
-          ActFill: begin
-            result6.kind                 = ResFill;
-            result6.contra_id            = op6.agg.id;
-            result6.contra_session       = op6.agg.session;
-            result6.quantity             = fill_quantity;
-            result6.leaves               = fill_leaves;
-            result6.contra_leaves        = fill_remaining;
-            result6.display              = fill_row.visible;
-            result6.flags.refill         = fill_refill;
-            result6.flags.aggressor_done = fill_remaining == '0;
-            result6.flags.last           = fill_remaining == '0;
-            result6.pool_op              = fill_done ? PoolUnlinkFree : PoolNone;
-            result6.free_contra          = fill_remaining == '0;
-          end
-          ActAggressor: begin
-            result6 = aggressor_cancel6;
-          end
-          default: begin
-            result6.reason   = RsnSelfTrade;
-            result6.kind     = (op6.action == ActReduce) ? ResReduce : ResCancel;
-            result6.quantity = fill_quantity;
-            result6.leaves   = fill_leaves;
-            result6.display  = (op6.action == ActReduce) ? fill_row.visible : op6.row.visible;
-            result6.pool_op  = (op6.action == ActReduce) ? PoolNone : PoolUnlinkFree;
-            if (op6.agg.stp_mode == StpDecrement) begin
-              result6.quantity         = (op6.action == ActReduce) ? prog6.remaining :
-                                         op6.row.visible + op6.row.hidden;
-              result6.contra_id = op6.agg.id;
-              result6.contra_session = op6.agg.session;
-              result6.contra_leaves = agg_left6;
-              result6.flags.stp_contra = 1'b1;
-              result6.flags.last = agg_left6 == '0;
-              result6.free_contra = agg_left6 == '0;
-            end
-          end
-        endcase
-      end
-
-      OpCross: begin
-        result6.kind              = ResAuctionFill;
-        result6.order_id          = id_of(op6.row.generation, op6.slot);
-        result6.order_session     = op6.row.session;
-        result6.price             = prog6.auction.best_price;
-        result6.quantity          = fill_quantity;
-        result6.leaves            = fill_leaves;
-        result6.display           = fill_row.visible;
-        result6.flags.side        = op6.row.side;
-        result6.flags.was_resting = 1'b1;
-        result6.flags.refill      = fill_refill;
-        result6.pool_op           = fill_done ? PoolUnlinkFree : PoolNone;
-      end
-
-      // The volume and imbalance are 64 bits wide, split over two fields
-      OpAuction: begin
-        result6.kind          = (ctx6.msg.kind == BkIndicative) ? ResIndicative : ResUncross;
-        result6.price         = prog6.auction.best_price;
-        result6.quantity      = auction_volume6[31:0];
-        result6.order_id      = OrderIdW'(auction_volume6[63:32]);
-        result6.leaves        = auction_imbalance6[31:0];
-        result6.contra_leaves = auction_imbalance6[63:32];
-        result6.flags.last    = ctx6.msg.kind == BkIndicative;
-        if (!prog6.auction.found) begin
-          result6.price = '0;
-        end
-      end
-
-      OpNamed: begin
-        result6.order_id          = ctx6.msg.order_id;
-        result6.order_session     = op6.row.session;
-        result6.price             = op6.row.price;
-        result6.flags.side        = op6.row.side;
-        result6.flags.was_resting = 1'b1;
-        unique case (op6.named)
-          NamedReduce: begin
-            result6.kind       = ResReduce;
-            result6.quantity   = target_leaves - ctx6.msg.quantity;
-            result6.leaves     = ctx6.msg.quantity;
-            result6.display    = reduce_visible;
-            result6.flags.last = 1'b1;
-          end
-          NamedMove: begin
-            result6.kind     = ResUnlink;
-            result6.quantity = target_leaves;
-            result6.display  = op6.row.visible;
-          end
-          default: begin
-            result6.kind       = ResCancel;
-            result6.reason     = RsnRequested;
-            result6.quantity   = target_leaves;
-            result6.display    = op6.row.visible;
-            result6.flags.last = 1'b1;
-            result6.pool_op    = PoolUnlinkFree;
-          end
-        endcase
-      end
-
-      OpWalk, OpSweep: begin
-        has_result6               = op6.valid && (op6.kind == OpWalk || (!op6.find && op6.own));
-        result6.kind              = ResCancel;
-        result6.reason            = mass_reason6;
-        result6.order_id          = id_of(op6.row.generation, op6.slot);
-        result6.order_session     = op6.row.session;
-        result6.price             = op6.row.price;
-        result6.quantity          = target_leaves;
-        result6.display           = op6.row.visible;
-        result6.flags.side        = op6.row.side;
-        result6.flags.was_resting = 1'b1;
-        result6.pool_op           = PoolUnlinkFree;
-      end
-
-      OpMassDone: begin
-        result6.kind          = ResMassDone;
-        result6.order_session = ctx6.msg.session;
-        result6.quantity      = prog6.count;
-        result6.flags.last    = 1'b1;
-      end
-
-      OpDyn: begin
-        has_result6        = op6.valid && !op6.to_auction;
-        result6.flags.last = 1'b1;
-        unique case (ctx6.msg.kind)
-          BkState: begin
-            result6.kind  = ResState;
-            result6.state = ctx6.msg.state;
-          end
-          BkRefPrice: begin
-            result6.kind  = ResAdminAck;
-            result6.price = ctx6.msg.price;
-          end
-          default: result6.kind = ResNone;
-        endcase
-      end
-
-      default: has_result6 = 1'b0;
-    endcase
-  end
+  crl_match_record #(
+      .Cfg(Cfg)
+  ) u_record (
+      .op_i            (op6),
+      .ctx_i           (ctx6),
+      .prog_i          (prog6),
+      .fill_display_i  (fill_row.visible),
+      .fill_refill_i   (fill_refill),
+      .fill_done_i     (fill_done),
+      .fill_remaining_i(fill_remaining),
+      .fill_quantity_i (fill_quantity),
+      .fill_leaves_i   (fill_leaves),
+      .agg_left_i      (agg_left6),
+      .place_visible_i (place_visible),
+      .target_leaves_i (target_leaves),
+      .reduce_visible_i(reduce_visible),
+      .scan_sum_i      (scan_sum),
+      .valid_o         (has_result6),
+      .result_o        (result6)
+  );
 
   // Progress of the message after this op
   logic [SlotW-1:0] link_tail6;
