@@ -107,8 +107,8 @@ Price ladder                      ``crl_ladder``      Level entries, occupancy b
 Matching core                     ``crl_match``       Op sequencing for every order type, fills,
                                                       modify, icebergs, self-trade prevention,
                                                       pre-scan, mass cancel walks
-Auction uncross                   ``crl_auction``     Crossed-range scan, indicative price and
-                                                      volume, uncross price
+Auction uncross                   ``crl_auction``     Scan step datapath, crossed-range sums,
+                                                      candidate prices, uncross price pick
 Report and feed formatter         ``crl_report``      Execution reports per session port, feed
                                                       events, channel sequence numbers, port
                                                       output queues
@@ -276,7 +276,28 @@ counter, and an op's last access is at c9. Up to three ops of different
 messages are therefore in flight, and eight interleaved instruments reach
 one single-op message per 4 cycles. ``crl_match`` drives ``crl_order_pool``,
 ``crl_ladder`` and the instrument's dynamic table, which have no other
-client while the pipeline runs.
+client while the pipeline runs, and it feeds the scan steps of an auction
+message to ``crl_auction``.
+
+The core is split into the modules below.
+
+=========================  ===================================================
+Module                     Function
+=========================  ===================================================
+``crl_match``              Slot counter, book top table, port and result merge
+``crl_match_sched``        Message contexts, op pick, continuations, finish
+``crl_match_walk``         Session list walk of a session mass cancel
+``crl_match_pipe``         Stage registers c0 to c11, snoops and bypasses
+``crl_match_resolve``      First-op resolution at c1
+``crl_match_named``        Named-order check at c2
+``crl_match_follow``       Level tick of a speculative follower at c3
+``crl_match_exec``         Fill, self-trade and outcome arithmetic at c8
+``crl_match_write``        Order, level, bitmap and link writes of an op
+``crl_match_record``       Result record of an op
+``crl_match_best``         New best bid and ask at c9
+``crl_match_ports``        RAM and instrument row requests at fixed offsets
+``crl_match_step``         Scan step entries, requests and outcome
+=========================  ===================================================
 
 Four rules hold for every op:
 
@@ -284,7 +305,7 @@ Four rules hold for every op:
    op's issue cycle c0, whatever the op kind, and the offsets of one port
    differ modulo 4. Two ops issued a multiple of 4 cycles apart never meet
    on a port, so the normal path has no arbitration and no stall. An
-   assertion in ``crl_match`` checks one request per port and cycle.
+   assertion in ``crl_match_ports`` checks one request per port and cycle.
 2. Ops on one instrument see the previous op's writes, through the
    schedule below or through the bypasses of section 4.5.3.
 3. Ops never write structures shared across instruments. Slot return and
@@ -398,7 +419,7 @@ removals that leave a count above 1 run at 4.
 A scan step writes nothing, so its fourth level read takes its own c9, the
 level write offset of every other kind. Its offsets c3, c4, c6 and c9 then
 cover the four residues without meeting any other op. Its last entry
-arrives at c11, and the step stays in flight to c14 in the step datapath.
+arrives at c11, and the step stays in flight to c14 in the auction unit.
 Scan steps of one message are 12 cycles apart, so the reorder buffer head
 never has more than three ops in flight.
 
@@ -681,11 +702,13 @@ high tick at c6 and c9 (two entries when the ticks are equal), and the bid
 and ask bitmap rows at c2 and c4. The union of the two rows enters the low
 unit above the low tick and the high unit below the high tick at c6, each
 limited to the step's own range, and the results at c10 give the ticks of
-the next step. The step datapath (``crl_match_scan``) takes the entries at
-c5, c6, c8 and c11, adds them into the sums of the context that the
-previous step left at c14, compares the step's candidates with the best so
-far over c12 and c13, and returns the new sums and best at c14, where they
-are written into the context and the step emits ``ResStep``. The scan has
+the next step. The auction unit (``crl_auction``) sits beside the core in
+``crl_engine`` and is connected to it by ports. It takes the step at c3,
+the entries at c5, c6, c8 and c11, the context that the previous step left
+at c8 and the next ticks at c10. It adds the entries into the sums,
+compares the step's candidates with the best so far over c12 and c13, and
+returns the new sums and best at c14, where they are written into the
+context and the step emits ``ResStep``. The scan has
 two passes, both walking from the two ends:
 
 1. The totals pass adds every bid into ``buy_total`` and every ask into
@@ -713,7 +736,7 @@ after they have landed.
 
 The record op emits ``ResUncross``, or ``ResIndicative`` for an indicative
 request, which ends there. The uncross price is the instrument's base price
-plus the winning tick times the tick size, formed in the step datapath for
+plus the winning tick times the tick size, formed in the auction unit for
 every candidate from the base price and tick size of the book message.
 
 The uncross executes the volume V as two sweeps at the uncross price. The
