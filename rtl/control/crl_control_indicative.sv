@@ -11,7 +11,7 @@ module crl_control_indicative #(
     input logic [31:0] interval_i,
 
     input logic                 retire_valid_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // only the result kind, instrument and state are read
+    /* verilator lint_off UNUSEDSIGNAL */  // only the message type, body instrument, result and last flag are read
     input crl_pkg::crl_retire_t retire_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -41,24 +41,46 @@ module crl_control_indicative #(
 
   logic [NumInstr-1:0] in_call_q;
   logic [NumInstr-1:0] changed_q;
+  logic [NumInstr-1:0] pending_q;
   logic [NumInstr-1:0] sent;
   logic [  InstrW-1:0] retire_instr;
+  logic [  InstrW-1:0] indicative_instr;
   logic                book_change;
   logic                state_change;
+  logic                indicative_done;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the instrument of the body is read
+  crl_body_mass_t      retire_body;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NumInstr-1:0] candidates;
 
-  assign retire_instr = InstrW'(retire_i.result.instrument);
-  assign book_change  = retire_valid_i & (retire_i.result.kind inside {ResPlace, ResFill, ResCancel,
-                                                                        ResReduce, ResUnlink});
-  assign state_change = retire_valid_i & (retire_i.result.kind == ResState);
+  assign retire_body      = crl_body_mass_t'(retire_i.frame.body);
+  assign retire_instr     = InstrW'(retire_i.result.instrument);
+  assign indicative_instr = InstrW'(retire_body.instrument);
+  assign book_change      = retire_valid_i & (retire_i.result.kind inside {ResPlace, ResFill,
+                                                                            ResCancel, ResReduce,
+                                                                            ResUnlink});
+  assign state_change     = retire_valid_i & (retire_i.result.kind == ResState);
+  assign indicative_done  = retire_valid_i & retire_i.last &
+                            (retire_i.frame.header.msg_type == MsgIndicative) &
+                            (32'(retire_body.instrument) < NumInstr);
 
-  // A change retired in the cycle of the request keeps its flag, so the next
-  // interval covers it.
+  assign candidates = in_call_q & changed_q & ~pending_q;
+
+  // The changed flag clears when an indicative message retires, not when it
+  // is queued. Changes that retire between the two are older than the
+  // indicative in sequence order and are already in its result, and the
+  // pending flag keeps a second request for the instrument out meanwhile.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_call_q <= '0;
       changed_q <= '0;
+      pending_q <= '0;
     end else begin
-      changed_q <= changed_q & ~sent;
+      pending_q <= pending_q | sent;
+      if (indicative_done) begin
+        changed_q[indicative_instr] <= 1'b0;
+        pending_q[indicative_instr] <= 1'b0;
+      end
       if (book_change) begin
         changed_q[retire_instr] <= 1'b1;
       end
@@ -130,7 +152,7 @@ module crl_control_indicative #(
       unique case (state_q)
         StIdle: begin
           if (expired) begin
-            scan_q  <= SearchW'(in_call_q & changed_q);
+            scan_q  <= SearchW'(candidates);
             state_q <= StSearch;
           end
         end
@@ -176,6 +198,10 @@ module crl_control_indicative #(
   a_found_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       found_valid && found && state_q == StWait |-> 32'(found_index) < NumInstr);
+
+  a_no_second_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      frame_valid_o |-> !pending_q[send_q]);
 
   a_frame_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
