@@ -68,7 +68,9 @@ module crl_match_resolve #(
   end
   assign band_low2 = {1'b0, op_i.dyn.ref_tick} - {1'b0, ctx_i.msg.band_ticks};
   assign band_high2 = {1'b0, op_i.dyn.ref_tick} + {1'b0, ctx_i.msg.band_ticks};
-  assign band_reject = band_active && !agg.market &&
+  // Bands apply in the continuous state only, so a call book may take
+  // orders outside them
+  assign band_reject = band_active && continuous && !agg.market &&
                        (({1'b0, ctx_i.msg.tick} > band_high2) ||
                         (!band_low2[TickW] && ({1'b0, ctx_i.msg.tick} < band_low2)));
 
