@@ -1591,6 +1591,7 @@ package tb_top_pkg;
     `include "tb_top_targets.svh"
     `include "tb_top_replay.svh"
     `include "tb_top_directed.svh"
+    `include "tb_top_core.svh"
 
     // -------------------------------------------------------------------------
     // Dispatch
@@ -1658,6 +1659,12 @@ package tb_top_pkg;
           "top_uncross_empty_tick":        test_uncross_empty_tick();
           "top_uncross_iceberg_refill":    test_uncross_iceberg_refill();
           "top_level_over_2e32":           test_level_over_2e32();
+          "top_uncross_behind_sweep":      test_uncross_behind_sweep();
+          "top_uncross_four_sums":         test_uncross_four_sums();
+          "top_mass_cancel_icebergs_rate": test_mass_cancel_icebergs_rate();
+          "top_auction_rate_check":        test_auction_rate_check();
+          "top_random_auction_8inst":      test_random_auction(1200);
+          "top_call_band":                 test_call_band();
           default:                         $fatal(1, "unknown test %s", name);
         endcase
       end else begin
