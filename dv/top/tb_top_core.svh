@@ -241,9 +241,13 @@ endtask
 function void worked_fills(int instrument, int tick, longint volume, tb_book_order_t book[$],
                            longint ids[$], ref crl_jrn_result_t expected[$]);
   int price;
+  bit sides[2];
   price = price_at(instrument, tick);
-  for (int side = 0; side < 2; side++) begin
+  sides = '{SideBuy, SideSell};
+  foreach (sides[n]) begin
+    bit     side;
     longint left;
+    side = sides[n];
     left = volume;
     for (int step = 0; step < int'(cfg.NumTicks) && left > 0; step++) begin
       int at;
@@ -252,15 +256,15 @@ function void worked_fills(int instrument, int tick, longint volume, tb_book_ord
       foreach (book[i])
       if (book[i].side == side && book[i].tick == at && left > 0) begin
         longint quantity;
-        quantity = (left < book[i].quantity) ? left : book[i].quantity;
-        expected.push_back(record_of_kind(ResAuctionFill, ids[i], price, quantity, 1'(side)));
+        quantity = (left < longint'(book[i].quantity)) ? left : longint'(book[i].quantity);
+        expected.push_back(record_of_kind(ResAuctionFill, ids[i], price, quantity, side));
         left -= quantity;
       end
     end
   end
 endfunction
 
-task uncross_case(string name, int instrument, int reference, tb_book_order_t book[$],
+task uncross_case(string name, int instrument, int reference_tick, tb_book_order_t book[$],
                   int worked_tick, longint worked_volume);
   longint          ids          [$];
   int              model_tick;
@@ -269,7 +273,7 @@ task uncross_case(string name, int instrument, int reference, tb_book_order_t bo
   int              price;
   crl_jrn_result_t expected     [$];
   admin(make_state(instrument, StateCall));
-  admin(make_ref_price(instrument, price_at(instrument, reference)));
+  admin(make_ref_price(instrument, price_at(instrument, reference_tick)));
   drain();
 
   // One at a time, so time priority is the listed order
@@ -424,7 +428,7 @@ task timed_uncross(int instrument, int levels, output int steps, output longint 
   summary = -1;
   executes.delete();
   for (int i = events_before; i < feed_event_cycle.size(); i++) begin
-    if (feed_type_at(i) == FeedUncross && summary < 0) summary = i;
+    if (feed_type_at(i) == int'(FeedUncross) && summary < 0) summary = i;
     if (uncross_execute_at(i)) executes.push_back(feed_event_cycle[i]);
   end
   span = (summary < 0) ? -1 : longint'(feed_event_cycle[summary] - released);
@@ -502,6 +506,8 @@ task test_random_auction(int messages);
   crl_trade_state_e states       [int];
   int               changes;
   int               calls;
+  int               uncrosses;
+  int               fills;
   void'($value$plusargs("messages=%d", messages));
   configure();
   auction_insts = '{4, 5, 6, 7};
@@ -549,8 +555,15 @@ task test_random_auction(int messages);
   drain(400_000, "the random auction traffic");
   write_reg("INDICATIVE", 0);
   drain();
-  $display("random auction: %0d trading state changes, %0d calls", changes, calls);
-  if (calls == 0) tb_error("random auction: no instrument went into call");
+  uncrosses = 0;
+  fills     = 0;
+  foreach (scoreboard.journal_log[i]) begin
+    if (count_records(scoreboard.journal_log[i], ResAuctionFill) != 0) uncrosses++;
+    fills += count_records(scoreboard.journal_log[i], ResAuctionFill);
+  end
+  $display("random auction: %0d trading state changes, %0d calls, %0d uncrosses with %0d fills",
+           changes, calls, uncrosses, fills);
+  if (uncrosses == 0) tb_error("random auction: no uncross executed anything");
 
   // Replay of the whole run must regenerate every result
   backpressure(100, 0, 100, 2);
@@ -587,4 +600,40 @@ task test_call_band();
   drain();
   if (find_resting(1, 2, mid_tick - 6) >= 0)
     tb_error("call band: the model let an order outside the band rest in continuous trading");
+endtask
+
+// ----------------------------------------------------------------------------
+// Indicative after a book change that retires late
+// ----------------------------------------------------------------------------
+
+// A place on the call instrument is sequenced behind a sweep on another
+// instrument, so it retires well after its release. The start of each round
+// moves by 17 cycles against the indicative interval, so in some rounds
+// control queues an indicative while the place is in flight. That
+// indicative follows the place in sequence order, and no further indicative
+// is due until the book changes again.
+task test_indicative_late_retire();
+  localparam int AuctionInst = 6;
+  localparam int SweepInst = 3;
+  localparam int Resting = 30;
+  quiet_setup();
+  admin(make_state(AuctionInst, StateCall));
+  admin(make_ref_price(AuctionInst, price_at(AuctionInst, 20)));
+  drain();
+  write_reg("INDICATIVE", 200);
+
+  for (int round = 0; round < 12; round++) begin
+    for (int i = 0; i < Resting; i++)
+      submit(session_off_port(0, i), limit(SweepInst, SideSell, 10 + i % 6, 1), 0);
+    drain();
+
+    submit(session_off_port(0, round), limit(AuctionInst, SideBuy, 10 + round, 1), 0);
+    wait_cycles(17 * round % 200);
+    submit(0, limit(SweepInst, SideBuy, 15, Resting), 0);
+    submit(0, limit(AuctionInst, SideSell, 30 - round, 1), 0);
+    drain();
+    wait_cycles(600);
+  end
+  write_reg("INDICATIVE", 0);
+  drain();
 endtask

@@ -1665,6 +1665,7 @@ package tb_top_pkg;
           "top_auction_rate_check":        test_auction_rate_check();
           "top_random_auction_8inst":      test_random_auction(1200);
           "top_call_band":                 test_call_band();
+          "top_indicative_late_retire":    test_indicative_late_retire();
           default:                         $fatal(1, "unknown test %s", name);
         endcase
       end else begin
