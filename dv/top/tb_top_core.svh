@@ -517,8 +517,6 @@ task test_random_auction(int messages);
   end
   drain();
 
-  // Instrument 2 keeps trading with its band while its reference moves
-
   backpressure(60, 20, 60, 30);
   write_reg("INDICATIVE", 300);
   changes = 0;
@@ -529,6 +527,9 @@ task test_random_auction(int messages);
     wait_cycles(rng.range(100, 500));
     if (!traffic_running) break;
     instrument = auction_insts[rng.below(auction_insts.size())];
+
+    // Instrument 2 keeps continuous trading under its band, and only its
+    // reference moves
     if (rng.chance(10)) instrument = 2;
     if (instrument == 2 || rng.chance(25)) begin
       int tick;
@@ -607,9 +608,10 @@ endtask
 // ----------------------------------------------------------------------------
 
 // A place on the call instrument is sequenced behind a sweep on another
-// instrument, so it retires well after its release. The start of each round
-// moves by 17 cycles against the indicative interval, so in some rounds
-// control queues an indicative while the place is in flight. That
+// instrument, so it retires well after its release. The wait before the
+// sweep grows by 17 cycles a round, which moves the indicative interval
+// across the rounds, so in some rounds control queues an indicative while
+// the place is in flight. That
 // indicative follows the place in sequence order, and no further indicative
 // is due until the book changes again.
 task test_indicative_late_retire();
