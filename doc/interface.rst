@@ -477,6 +477,7 @@ A new order in the continuous state is processed as follows:
 1. With a nonzero band and a valid reference price, a limit price outside
    the reference price plus or minus the band is rejected with
    ``RsnPriceBand``. The reference price is taken at the order's first op.
+   Bands are not applied in call or pre-open.
    A market order is limited to the band edge, or to the ladder end with no
    band.
 2. A post-only order that would cross is rejected with ``RsnPostOnlyCross``.
@@ -995,7 +996,10 @@ initialization walk.
 
 When ``RegIndicative`` is nonzero, control queues one ``MsgIndicative`` at
 every interval for each instrument in call whose book has changed since its
-last indicative message. These messages share the control port with the
+last indicative message. A change counts only when it is sequenced after
+that message, so control learns of changes and of the indicative from the
+retire stream, and it queues no second request for an instrument while its
+last one has not retired. These messages share the control port with the
 mailbox, which has priority. An indicative frame carries only its type and
 the instrument.
 

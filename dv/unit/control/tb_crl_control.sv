@@ -950,7 +950,24 @@ module tb_crl_control;
       errors++;
     end
     ctl_seen.delete();
+    foreach (seen[index]) send_retire(indicative_beat(seen[index]));
   endtask
+
+  // The retire beat that ends an indicative message
+  function automatic crl_retire_t indicative_beat(int unsigned instrument);
+    crl_retire_t    beat;
+    crl_body_mass_t body;
+    body                       = '0;
+    body.instrument            = 16'(instrument);
+    beat                       = '0;
+    beat.frame.header.msg_type = MsgIndicative;
+    beat.frame.body            = body;
+    beat.result.kind           = ResIndicative;
+    beat.result.instrument     = 10'(instrument);
+    beat.first                 = 1'b1;
+    beat.last                  = 1'b1;
+    return beat;
+  endfunction
 
   task automatic test_indicative();
     crl_frame_t frame;
@@ -993,6 +1010,28 @@ module tb_crl_control;
     end
     if (ctl_seen.size() == 3) ctl_seen.delete(1);
     expect_indicatives('{1, 5}, "third interval");
+
+    // A change sequenced ahead of a queued indicative that retires after it
+    // was queued is part of that indicative, so it asks for no second one
+    apb_write(reg_address("INDICATIVE"), 32'd300);
+    send_retire(result_beat(ResPlace, 3, StateClosed));
+    send_retire(result_beat(ResState, 3, StateCall));
+    repeat (320) @(negedge clk);
+    if (ctl_seen.size() != 1) begin
+      $error("late retire: %0d indicative frames, expected 1", ctl_seen.size());
+      errors++;
+    end
+    ctl_seen.delete();
+    send_retire(result_beat(ResPlace, 3, StateClosed));
+    repeat (300) @(negedge clk);
+    expect_indicatives('{}, "interval with the indicative still in flight");
+    send_retire(indicative_beat(3));
+    repeat (300) @(negedge clk);
+    expect_indicatives('{}, "interval after the indicative retired");
+    send_retire(result_beat(ResFill, 3, StateClosed));
+    repeat (300) @(negedge clk);
+    expect_indicatives('{3}, "interval after a newer change");
+    apb_write(reg_address("INDICATIVE"), 32'd0);
   endtask
 
   // ----------------------------------------------------------------------------
