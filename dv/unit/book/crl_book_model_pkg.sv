@@ -464,7 +464,7 @@ package crl_book_model_pkg;
       st          = state[msg.instrument];
       market      = msg.ord_type == OrdMarket;
       immediate   = msg.tif != TifDay;
-      band_active = band(msg, low, high);
+      band_active = band(msg, low, high) && st == StateContinuous;
 
       if (st == StateClosed || st == StateHalted ||
           ((st == StatePreOpen || st == StateCall) && (market || immediate))) begin
@@ -655,7 +655,7 @@ package crl_book_model_pkg;
         int          high;
         int unsigned best_tick;
         bit          crossing;
-        band_active = band(msg, low, high);
+        band_active = band(msg, low, high) && state[msg.instrument] == StateContinuous;
         if (band_active && (int'(msg.tick) < low || int'(msg.tick) > high)) begin
           results.push_back(reject(msg, RsnPriceBand, 1'b0));
           return;
