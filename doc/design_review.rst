@@ -354,8 +354,8 @@ the terms of section 1.
      - The RAM wrappers take a read latency of one or two cycles, and the
        op arrays are read with two. The reservation table is redrawn with
        bypasses by address.
-     - common_ram_1rw_array, common_ram_1rw_macro, common_ram_1r1w_array, common_ram_1r1w_macro (wrapper latency only)
-     - not covered yet, because the two-cycle schedule (Corella-ME Architecture, section 12) is not built in this release
+     - common_ram_1rw_array, common_ram_1rw_macro, common_ram_1r1w_array, common_ram_1r1w_macro, and every book and top-level test, which run the two-cycle schedule
+     - covered, passes. Full-size timing of the op pipeline is not closed (section 4, C1 and C4)
    * - T2
      - Eight instruments with random sessions on two ports: every op emitted
        a four-beat feed event, so the feed ran at the book's rate and each
@@ -401,8 +401,8 @@ the terms of section 1.
        one, so the shipped schedule would never be placed and routed.
      - medium
      - The op arrays have a read latency of two cycles in every build.
-     - none
-     - not covered yet, because the two-cycle schedule (Corella-ME Architecture, section 12) is not built in this release
+     - every book and top-level test at the small, default, lean, large and minimum builds (the read latency of the op arrays is a constant of the order pool and the ladder)
+     - covered, passes
    * - T7
      - An uncross behind a long head sweep on another instrument: its scan
        step parked at c11 while its fourth level entry and its evaluation
@@ -411,8 +411,8 @@ the terms of section 1.
      - serious
      - A scan step raises finish or park at c15, and its context stays busy
        until then.
-     - none
-     - not covered yet, because the two-cycle schedule (Corella-ME Architecture, section 12) is not built in this release
+     - top_uncross_behind_sweep, top_uncross_behind_sweep_default
+     - covered, passes
    * - T8
      - Two buys and two sells of 2,200,000,000 crossing: the uncross volume
        of 4,400,000,000 was kept in the 32-bit aggressor quantity, so each
@@ -430,8 +430,8 @@ the terms of section 1.
      - medium
      - Hidden quantity keeps the tick only for fills. A cancel keeps it only
        when the level count is above one.
-     - none
-     - not covered yet, because the two-cycle schedule (Corella-ME Architecture, section 12) is not built in this release
+     - top_mass_cancel_icebergs_rate, top_mass_cancel_icebergs_rate_default
+     - covered, passes (4.00 cycles per order)
    * - T10
      - A session mass cancel of one instrument in a session whose orders
        alternate between two instruments: two walker reads and three unlink
@@ -443,7 +443,7 @@ the terms of section 1.
        walker owns the next array except for one write per unlink and walks
        at 2 cycles per visited entry.
      - book_mass_session_gap1, book_mass_session_gap3
-     - covered in part: book_mass_session_gap1 passes at 4.00 cycles per order, and book_mass_session_gap3 fails at 6.37 (known issue). The split two-cycle session links are not built in this release, because a first build took 8 cycles to retire a fill that frees a resting order on a list, which halved the rate of single-fill aggressors (top_review_p1), so the one-cycle pointer chase remains
+     - covered in part: book_mass_session_gap1 passes at 4.00 cycles per order, and book_mass_session_gap3 fails at 6.44 (known issue). The split two-cycle session links are not built in this release, because a first build took 8 cycles to retire a fill that frees a resting order on a list, which halved the rate of single-fill aggressors (top_review_p1), so the one-cycle pointer chase remains (section 4, C5)
    * - T11
      - Bids 99 x 10, 100 x 20, 101 x 100 and asks 99 x 100, 101 x 10: the
        evaluation pass kept two of the four running sums it needs, so the
@@ -451,5 +451,114 @@ the terms of section 1.
      - minor
      - The scan context keeps four running sums of QtyW plus SlotW plus one
        bits, parked with the context.
-     - none
-     - not covered yet, because the two-cycle schedule (Corella-ME Architecture, section 12) is not built in this release
+     - top_uncross_four_sums, top_uncross_four_sums_default, auction_scan_random
+     - covered, passes
+
+4 Built Matching Core
+=====================
+
+The matching core on two-cycle op arrays was read as built by a reviewer
+who compared the RTL with the Corella-ME Architecture, section 4.5, and the
+requirements. Stage delays in this table were read from Yosys and ABC
+mappings of single modules onto the ASAP7 slow-corner cells, without wires,
+clock-to-output or setup time, so they are lower bounds. Statuses use the
+terms of section 1, and "open" marks a finding that is listed in the
+README's known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 36 8 31 14 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - C1
+     - The c8 stage of a fill chains the visible plus hidden sum, the
+       decrement compare, the fill size, the visible subtract, the refill,
+       the 51-bit level update and the zero test of the remainder:
+       3,682 ps of logic at the default build against 1,876 ps.
+     - serious
+     - C1_FIX
+     - C1_COVER
+     - C1_STATUS
+   * - C2
+     - The search masks ahead of the find-first-set were formed as a
+       subtract across the 512-bit row, 3,534 ps for the pair of a scan step.
+     - serious
+     - One compare per bit of the row, 612 ps for the pair of a scan step
+       with the row AND by the same mapping.
+     - every book and top-level test
+     - covered, passes
+   * - C3
+     - The last level entry of a scan step went through two 51-bit adders
+       in series at c11 (2,081 ps).
+     - medium
+     - The visible and hidden quantities enter the running sums through a
+       carry-save row, one carry chain (1,673 ps by the same mapping).
+     - auction_scan_random, auction_gap_price, top_auction_uncross
+     - covered, passes
+   * - C4
+     - Several book RAM addresses come through more than a register and one
+       2:1 mux: the level entry address through the follower tick choice,
+       the order and next link addresses through a three-way mux with a
+       decoded select, and the instrument row address of a walk cancel
+       through a compare of the order row. Each of these nets fans out to
+       hundreds of macros, and no wrapper registers the address at the root
+       of its tree.
+     - serious
+     - Load one address register per port one cycle ahead from the fixed
+       owner of each phase, and register the follower's tick choice at c2.
+       Not built in this release.
+     - make synth
+     - open
+   * - C5
+     - The session walker addresses the session links with their own read
+       data, one link per cycle through a 32:1 row mux, the pattern of row
+       T1.
+     - medium
+     - The split two-cycle session links of row T10, with the order and
+       contra passes of one retire beat overlapped so that the retire rate
+       holds. Not built in this release.
+     - book_mass_session_gap3, make synth
+     - open
+   * - C6
+     - The lean build generated the scan step datapath, although no
+       message of that build can start a scan.
+     - minor
+     - The auction unit is generated only with the auction feature, and the
+       step logic of the core folds away without it.
+     - top_random_8inst_lean, lint and elab of crl_lean
+     - covered, passes
+   * - C7
+     - The separate uncross evaluator was still instanced with its inputs
+       tied off, and two fields of the auction context served only it.
+     - minor
+     - The evaluator and the fields are removed, and the scan step
+       datapath is the auction unit.
+     - auction_scan_random, auction_gap_price
+     - covered, passes
+   * - C8
+     - The one-request assertions of the level entries and the bitmap rows
+       left out the reads of a scan step.
+     - minor
+     - The scan step reads are in both assertions.
+     - book_auction_random, top_auction_uncross
+     - covered, passes
+   * - C9
+     - The text of the Corella-ME Architecture, sections 4.5.2 to 4.5.8,
+       gave drop, write and bypass cycles of an earlier schedule.
+     - medium
+     - The text follows the reservation table and the RTL.
+     - none (document)
+     - fixed
+   * - C10
+     - The pre-scan total was 50 bits wide while level totals have 51 at the
+       large corner, so a level holding close to 2^50 would wrap it.
+     - minor
+     - The total has one bit above the level totals.
+     - none, because such a level needs about 2^18 orders of the largest
+       quantity at one tick, which no test can hold
+     - fixed, not covered

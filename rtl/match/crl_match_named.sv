@@ -81,7 +81,7 @@ module crl_match_named #(
             op_o.reason = RsnStateForbids;
           end else if (ctx_i.msg.tick == row.tick && ctx_i.msg.quantity <= row_leaves) begin
             op_o.named = NamedReduce;
-          end else if (band_active &&
+          end else if (band_active && continuous &&
                        (({1'b0, ctx_i.msg.tick} > band_high) ||
                         (!band_low[TickW] && ({1'b0, ctx_i.msg.tick} < band_low)))) begin
             op_o.kind   = OpReject;
