@@ -223,12 +223,12 @@ module crl_match_ports #(
 
   a_level_one_op :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {reads_level3, writes9 && op9_i.level_we}
+      {reads_level3, step_read4, step_read6, step_read9, writes9 && op9_i.level_we}
   ));
 
   a_bitmap_one_op :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {reads_bitmap2, reads_bitmap3, writes9 && op9_i.bitmap_we}
+      {reads_bitmap2, reads_bitmap3, step_read4, writes9 && op9_i.bitmap_we}
   ));
 
   a_dyn_read_one_op :

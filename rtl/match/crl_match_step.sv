@@ -68,8 +68,9 @@ module crl_match_step #(
 
   typedef logic [CtxW-1:0] ctx_index_t;
 
+  // Without auctions no op is a step, so the step logic folds away
   function automatic logic is_step(input logic valid, input op_kind_e kind);
-    return valid && kind == OpStep;
+    return Cfg.EnAuction && valid && kind == OpStep;
   endfunction
 
   // ==========================================================================
