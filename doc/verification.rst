@@ -401,22 +401,33 @@ failure.
 ----------
 
 The table holds 30 rows over the thirteen units, 15 of them in control
-logic. Every unit is listed in ``ci_units.txt``, because every test named by
-its rows passed as a baseline of ``scripts/mutants`` on the working tree.
-The status of each row is that of its last ``scripts/mutants run``, and the
-results below are all that was run.
+logic, and every unit is listed in ``ci_units.txt``. The status of each row
+is that of its last ``scripts/mutants run``, and the results below are all
+that was run.
 
-* 21 rows are killed, m009 is proved equivalent, and m006 and m007 are
-  waived survivors.
-* m022 (order pool, ``book_random``) survived its last run on the rebuilt
-  matching core, so ``make mutants-ci`` fails on it until it gets a new
-  test, an equivalence proof or a reason in ``notes.txt``.
-* m011, m014, m016, m017 and m025 lost their lines and were removed. m032
-  to m036 were drawn in their place and have not been run, because a row
-  runs only after the table is committed.
-* m030 is killed on the last committed formatter, but survived
-  ``report_slow_port`` in a ``make mutants-ci`` run on formatter changes
-  that were not yet committed.
+* 24 rows are killed, m009 and m022 are proved equivalent, m006 and m007
+  are waived survivors, and m037 and m038 have lost their lines.
+* m022 (order pool, ``book_random``) ties the request of the next-link RAM
+  high, so the RAM reads on every cycle without a write. The matching core
+  requests every link write and takes link read data only two cycles after
+  its own read, so no output of the engine can show the fault.
+  ``m022.eqy`` proves the pool equivalent under those two rules, which the
+  harness ``dv/mutants/crl_m022_client.sv`` applies, at 16 orders on the
+  behavioral arrays. The rules were checked by reading the matching core,
+  not by a proof, and the macro view of the RAM wrapper was not run.
+  ``notes.txt`` gives the argument and the two runs in which the same
+  setup fails. The order pool rejoined CI after ``scripts/mutants run
+  --ids m022 m023`` recorded m022 as equivalent and m023 as killed.
+* m037 and m038 (match) were marked ``line gone`` by ``scripts/mutants run
+  --ids m037 m038``, because ``crl_match_auction.sv`` is gone and
+  ``crl_match.sv`` no longer holds ``top_read = 1'b0;``. They wait for
+  ``scripts/mutants prune`` and a draw in their place.
+* m011, m014, m016, m017 and m025 lost their lines earlier and were
+  removed.
+* ``scripts/mutants ci --jobs 3`` on the working tree passed 28 of the 30
+  rows and failed m037 and m038 on their lost lines. Every baseline test
+  passed. The run took about 12 minutes of wall time on the shared machine.
+  The proof of m022 alone took 208 s in the run that recorded it.
 
 8 Coverage
 ==========
