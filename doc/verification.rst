@@ -413,8 +413,10 @@ that was run.
   its own read, so no output of the engine can show the fault.
   ``m022.eqy`` proves the pool equivalent under those two rules, which the
   harness ``dv/mutants/crl_m022_client.sv`` applies, at 16 orders on the
-  behavioral arrays. The rules were checked by reading the matching core,
-  not by a proof, and the macro view of the RAM wrapper was not run.
+  behavioral arrays. The rules are not proved. They were checked by
+  reading the matching core, and ``dv/unit/book/crl_match_link_check.sv``
+  asserts them in the four ``book_link_rules`` runs, which pass. The macro
+  view of the RAM wrapper was not run.
   ``notes.txt`` gives the argument and the two runs in which the same
   setup fails. The order pool rejoined CI after ``scripts/mutants run
   --ids m022 m023`` recorded m022 as equivalent and m023 as killed.
