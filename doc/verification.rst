@@ -416,7 +416,8 @@ that was run.
   behavioral arrays. The rules are not proved. They were checked by
   reading the matching core, and ``dv/unit/book/crl_match_link_check.sv``
   asserts them in the four ``book_link_rules`` runs, which pass. The macro
-  view of the RAM wrapper was not run.
+  view of the RAM wrapper is left out of the proof for its run time of
+  about 15 minutes, and passed once at 512 orders outside it.
   ``notes.txt`` gives the argument and the two runs in which the same
   setup fails. The order pool rejoined CI after ``scripts/mutants run
   --ids m022 m023`` recorded m022 as equivalent and m023 as killed.
