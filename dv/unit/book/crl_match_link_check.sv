@@ -14,7 +14,7 @@ module crl_match_link_check
 ) (
     input logic             clk_i,
     input logic             rst_ni,
-    input op_t              op_q        [0:LastStage],
+    input op_t [LastStage:0] op_q,
     input logic             next_req_o,
     input logic             next_we_o,
     input logic [SlotW-1:0] next_addr_o
