@@ -43,9 +43,12 @@ against its reference model.
   config barriers, slot allocation in sequence order, pool-empty reject.
 - Dispatcher: per-instrument serialization, barriers, two-op park rule.
 - Matching core as an overlapped op pipeline: a new op every 4 cycles, up to
-  three ops of different messages in flight, every RAM access at a fixed
-  offset from issue, continuation and speculative continuation, bypasses,
-  credits, park and resume. Limit, market, IOC, FOK and minimum quantity with
+  three ops of different messages in flight, the order data, links, level
+  entries and bitmap rows read with two cycles of latency in every build,
+  every RAM access at a fixed offset from issue, continuation and
+  speculative continuation, bypasses by address, credits, park and resume.
+  The auction's scan steps and uncross fills are ops of the same pipeline,
+  and the auction unit holds the scan step datapath. Limit, market, IOC, FOK and minimum quantity with
   pre-scan, post-only, icebergs with refill, self-trade prevention in four
   modes (also on modified orders), price bands, cancel, modify (checked before
   any write), session mass cancel through a walker of the session list,
@@ -73,24 +76,29 @@ against its reference model.
 ## Measured results
 
 Each figure below was printed by the named test of `make test` and is
-checked by that test against the requirement's target. "Three builds" means
+checked by that test against its target. "Three builds" means
 the small corner, the default build and the large corner.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
-| Release to first beat of the aggressor's execution report | at most 48 cycles | 31 cycles (three builds) | top_latency, top_latency_default, top_latency_large |
+| Release to first beat of the aggressor's execution report | at most 48 cycles | 33 (small), 35 (default, large) | top_latency, top_latency_default, top_latency_large |
 | Single-op messages, 8 instruments, each port on its own 4 instruments | 4 cycles per message | 4.00 (three builds) | top_throughput_8inst_split, _default, _large |
-| Single-op messages, 8 instruments, random sessions on both ports | 4 cycles per message | 4.00 (three builds), feed busy 0.750 | top_throughput_8inst, _default, _large |
+| Single-op messages, 8 instruments, random sessions on both ports | 4 cycles per message | 4.00 (small, large), 4.01 (default), feed busy 0.749 to 0.750 | top_throughput_8inst, _default, _large |
 | Aggressors that each fill one resting order, 8 instruments | 4 cycles per message | 4.00 (three builds) | top_review_p1, _default, _large |
-| Single-op messages, one instrument | 16 cycles per message | 12.00 (three builds) | top_throughput_1inst, _default, _large |
+| Single-op messages, one instrument | 16 cycles per message | 16.00 (three builds) | top_throughput_1inst, _default, _large |
 | Sweep | 4 cycles per fill | 4.00 (three builds) | top_sweep_rate, _default, _large |
 | Sweep through icebergs | 4 cycles per fill | 4.00 | top_iceberg_sweep_rate |
 | Session mass cancel | 4 cycles per order | 4.00 (three builds) | top_mass_cancel_session_rate, _default, _large |
 | Session mass cancel of one instrument in a full book | 4 cycles per order | 4.00 (three builds) | top_mass_cancel_one_inst_rate, _default, _large |
 | Instrument mass cancel | 4 cycles per order | 4.00 (three builds) | top_mass_cancel_inst_rate, _default, _large |
-| Auction scan and uncross | none given | 19.0 to 21.6 cycles per scan step, 12 to 13 per uncross fill | top_auction_rate, _default, _large |
+| Instrument mass cancel over lone icebergs | 4 cycles per order | 4.00 (small, default) | top_mass_cancel_icebergs_rate, _default |
+| Auction scan step | 4 cycles per step (op slot rate) | 12.00 (three builds), missed | top_auction_rate_check, _default, _large (known failing) |
+| Uncross fill | 4 cycles per fill | 4.35 (small), 4.17 (default, large), missed | top_auction_rate_check, _default, _large (known failing) |
 | Sequencer release at 17 and 33 inputs | 4 cycles per release | 2.83 and 2.93 | seq_release_rate_17, seq_release_rate_33 |
 | Ingress session stage | 2 cycles per message | 2.00 | ingress_rate |
+
+The scan step figure is the slope between a book of half and of full size,
+so the fixed latency of the first op and the record op is left out.
 
 The last `make synth` run was made at the default build, full size, on
 ASAP7 at 1,876 ps, on the tree before this release's timing fixes.
@@ -166,34 +174,25 @@ synthesizes and times one unit alone.
 Each line below is a missed target, a feature not yet built, a failing test or
 a weakness found by review, with its reason.
 
-- The matching core still reads the order data, the links, the level
-  entries and the bitmap rows in one cycle. The two-cycle reservation table
-  that full size needs (Corella-ME Architecture, section 12, design review
-  rows T1 and T6 to T11) is specified and reviewed but not built in this
-  release, and the RAM wrappers' read latency of two is tested only in the
-  wrappers' own tests.
 - A session mass cancel of one instrument takes more than 4 cycles per
   cancelled order when several orders of other instruments lie between two
   cancelled ones in the session's list: 4.00 with one between them
-  (book_mass_session_gap1) and 6.37 with three (book_mass_session_gap3,
+  (book_mass_session_gap1) and 6.44 with three (book_mass_session_gap3,
   listed as known failing), because the walker's reads and the retire
   path's list updates share the single-ported session links. The walker
   follows one link per cycle through that array, which cannot meet
   1,876 ps at full size. The fix of review row T10 (split next and prev
   arrays read in two cycles) was built and taken out again, because it made
   a fill that frees a resting order take 8 cycles at retire.
-- Auction ops hold the issue slot while they run: a scan step takes 19.0 to
-  21.6 cycles and an uncross fill 12 to 13 (top_auction_rate), against the
-  rule of at most 12 cycles per op and 4 per fill. A price in a gap is found
-  with a 16-step serial divider in the book pipeline.
-- The auction evaluator takes level totals of 48 bits at the default build
-  and QtyW plus the slot bits of the build elsewhere. Only the large corner
-  can hold more on one level (more than 65,536 orders of the largest
-  quantity), and an assertion in crl_match_auction flags that case.
-- crl_match.sv and crl_match_auction.sv each hold about 870 lines of logic,
-  past the guide of about 600. Two entry-point maskings (self-trade mode and
-  iceberg peak of a removed feature) are constant conditions, not generate
-  blocks.
+- The auction misses the op slot rate. A scan step takes 12 cycles against 4
+  and an uncross fill 4.17 to 4.35 against 4 (top_auction_rate_check, known
+  failing). Each step learns its next ticks from its own find-first-set
+  results at c10, so the next step is a known continuation 12 cycles later.
+  The uncross fills run at 4 cycles, but the first fill of the sell sweep is
+  a known continuation 12 cycles after the last buy fill, which adds 8
+  cycles to every uncross. These are the figures of a
+  second design, after a separate auction engine that took 19.0 to 21.6
+  cycles per scan step and 12 to 13 per fill.
 - Timing at 533 MHz is not closed. The full-size synthesis figures above
   predate the timing fixes of this release and `make synth` was not run
   again, so the figures after the fixes are per unit only (`syn/run unit`).
@@ -202,10 +201,10 @@ a weakness found by review, with its reason.
 - Replay does not restore port watermarks, ports' previous timestamps, token
   buckets, idle timers or failed ports (Corella-ME Interface, section 7.4).
 - Large-corner top-level tests take one to several minutes of CPU each.
-- Mutant m022 (order pool) survives book_random and the bypass tests,
-  because the matching core no longer depends on the link RAM holding its
-  read data, so the order pool's rows are left out of `make mutants-ci`
-  until it gets a closing test or proof.
+- Mutant m022 (order pool) is proved equivalent by eqy at the pool's ports
+  under two rules of the matching core: every link write raises the request,
+  and link read data is used exactly two cycles after its read. The two
+  rules are asserted in simulation (book_link_rules) but not proved.
 - CI takes 98 CPU-minutes, so it is estimated at about 50 minutes on a
   2-core machine, past the half hour (not measured on such a machine).
 - `make coverage` is not part of CI, and no test-plan cover points exist yet.
