@@ -51,7 +51,7 @@ Scoreboard                 ``crl_tb_scoreboard.svh``   Parses the journal ring a
 Unit testbenches exist for the common cells, the ingress, the sequencer, the
 front pipeline (``crl_risk`` with ``crl_instrument``), the dispatcher, the
 book (``crl_match`` with ``crl_order_pool`` and ``crl_ladder``, against its
-own model in ``crl_book_model_pkg.sv``), the auction evaluator, the journal,
+own model in ``crl_book_model_pkg.sv``), the auction unit, the journal,
 the formatter and control. They are placed in ``dv/unit/<unit>``.
 
 2 Correctness Properties
@@ -223,16 +223,21 @@ List                   Content
 ``front_seq.list``     ingress and sequencer, at the default, small and large builds,
                        with release rate at 17 and 33 inputs and ingress rate
 ``front_book.list``    front pipeline (default and lean), dispatcher with 1, 16 and 32
-                       messages in flight, auction evaluator, dispatcher proof properties
+                       messages in flight, auction unit, dispatcher proof properties
 ``book.list``          matching core with order pool and ladder, random at the small,
-                       default and lean builds, heavy result stalls, directed cases
+                       default and lean builds, heavy result stalls, directed cases,
+                       link read rules asserted (``book_link_rules``)
 ``journal.list``       reorder buffer, journal writer and replay reader with 1, 16 and 32
                        messages in flight
 ``back.list``          formatter and control
 ``top.list``           top-level tests at the small build and a subset at the default
                        build, with the target measurements
-``core.list``          directed uncross and wide-level tests at the small and default
-                       builds, replay on a third seed
+``core.list``          directed uncross and wide-level tests, an uncross behind a sweep,
+                       books whose uncross needs all four running sums, the mass
+                       cancel rate over lone icebergs, the auction rate checks,
+                       random traffic with auctions, bands in call and late
+                       indicative retires, at the small and default builds, and
+                       replay on a third seed
 ``min.list``           random traffic, the error test and pool exhaustion at the two
                        minimum-range builds
 ``signoff.list``       the four formal properties as concurrent assertions
@@ -287,7 +292,9 @@ named in the design review table.
 -----------------------
 
 The tests in ``dv/tests/known_failing.txt`` are run and reported but do not
-fail CI. The list is empty in this release.
+fail CI. In this release it holds ``book_mass_session_gap3`` and the three
+``top_auction_rate_check`` runs, each with its reason, and the README lists
+them with the known issues.
 
 7 Mutants
 =========
