@@ -895,6 +895,14 @@ linked flag tells the retire steps whether an aggressor that left the book
 in one fill was ever on its session list, so its slot goes back without a
 list pass.
 
+One array over 4,096 bits is kept in flops: the stored results of the
+reorder buffer (``stored_q`` in ``crl_journal_rob``, 9,088 bits at the
+default build). In one cycle it can take the complete result of a new entry
+from the front and a result of an older entry from the book, while the head
+is read, and the single-write register file macros cannot take two writes
+per cycle. The full-size synthesis (``make synth``) lists it as the only such
+array.
+
 6 Budgets
 =========
 
