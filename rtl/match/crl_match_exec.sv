@@ -34,12 +34,11 @@ module crl_match_exec #(
 
   op_t                   op8;
   crl_order_t            row8;
-  logic       [QtyW-1:0] leaves8;
   logic                  stp_hit8;
+  logic                  keeps_reserve8;
   logic       [     1:0] action8;
 
-  assign row8    = order_rdata_i;
-  assign leaves8 = row8.visible + row8.hidden;
+  assign row8 = order_rdata_i;
 
   if (Cfg.EnStp) begin : gen_stp
     assign stp_hit8 = (op_i.agg.stp_mode != StpNone) && (op_i.agg.stp_group != '0) &&
@@ -48,20 +47,20 @@ module crl_match_exec #(
     assign stp_hit8 = 1'b0;
   end
 
-  // The uncross remainder can pass 2^32, so only its low word is compared
-  logic [QtyW+SlotW:0] cross_left8;
-  logic                cross_takes_visible8;
+  // The decrement compare takes visible + hidden - remaining - 1 as one
+  // carry-save sum and reads its sign, so no add comes before the compare
+  logic [QtyW+1:0] decrement_excess8;
 
-  assign cross_left8 = ctx_i.prog.auction.buy_total;
-  assign cross_takes_visible8 = (cross_left8[QtyW+SlotW:QtyW] != '0) ||
-                                (cross_left8[QtyW-1:0] >= row8.visible);
+  assign decrement_excess8 = (QtyW + 2)'(row8.visible) + (QtyW + 2)'(row8.hidden) +
+                             ~(QtyW + 2)'(ctx_i.prog.remaining);
+  assign keeps_reserve8    = !decrement_excess8[QtyW+1];
 
   always_comb begin
     action8 = ActFill;
     if (stp_hit8) begin
       unique case (op_i.agg.stp_mode)
         StpCancelAggressor: action8 = ActAggressor;
-        StpDecrement: action8 = (ctx_i.prog.remaining >= leaves8) ? ActRemove : ActReduce;
+        StpDecrement: action8 = keeps_reserve8 ? ActReduce : ActRemove;
         default: action8 = ActRemove;
       endcase
     end
@@ -74,15 +73,9 @@ module crl_match_exec #(
     end
     op8.action   = action8;
     op8.stp_both = stp_hit8 && op_i.agg.stp_mode == StpCancelBoth;
-    unique case (action8)
-      ActFill:   op8.fill_qty = min_qty(ctx_i.prog.remaining, row8.visible);
-      ActRemove: op8.fill_qty = row8.visible;
-      default:   op8.fill_qty = '0;
-    endcase
     if (op_i.kind == OpCross) begin
       op8.action   = ActFill;
       op8.stp_both = 1'b0;
-      op8.fill_qty = cross_takes_visible8 ? row8.visible : cross_left8[QtyW-1:0];
     end
     op8.own = (op_i.kind == OpSweep) ?
               (ctx_i.msg.quantity[0] || row8.session == ctx_i.msg.session) :
@@ -96,6 +89,7 @@ module crl_match_exec #(
   logic                    level_write8;
   crl_level_t              level_wdata8;
   logic                    bitmap_write8;
+  logic                    scan_reached8;
 
   crl_match_write #(
       .Cfg(Cfg)
@@ -112,6 +106,7 @@ module crl_match_exec #(
       .level_wdata_o (level_wdata8),
       .bitmap_write_o(bitmap_write8),
       .bitmap_wdata_o(bitmap_wdata_o),
+      .scan_reached_o(scan_reached8),
       .result_valid_o(result_valid_o),
       .result_o      (result_o)
   );
@@ -119,6 +114,7 @@ module crl_match_exec #(
   crl_match_outcome u_outcome (
       .op_i         (op_written),
       .ctx_i        (ctx_i),
+      .scan_reached_i(scan_reached8),
       .update_prog_o(update_prog_o),
       .update_kind_o(update_kind_o),
       .update_done_o(update_done_o)

@@ -7,14 +7,15 @@ module crl_match_fill #(
     parameter crl_pkg::crl_cfg_t Cfg = crl_pkg::CfgDefault
 ) (
     input logic                [ crl_pkg::QtyW-1:0] remaining_i,
+    input logic                [ crl_pkg::QtyW-1:0] partial_i,
     input crl_pkg::crl_order_t                      resting_i,
     input crl_pkg::crl_level_t                      level_i,
     input logic                [crl_pkg::SlotW-1:0] next_i,
-    input logic                [ crl_pkg::QtyW-1:0] fill_qty_i,
     input logic                [               1:0] action_i,
 
     output crl_pkg::crl_order_t                     row_o,
     output crl_pkg::crl_level_t                     level_o,
+    output logic                                    taken_o,
     output logic                                    refill_o,
     output logic                                    resting_done_o,
     output logic                                    level_empty_o,
@@ -30,32 +31,135 @@ module crl_match_fill #(
   localparam logic [1:0] ActRemove = 2'd1;
   localparam logic [1:0] ActReduce = 2'd2;
 
-  logic [QtyW-1:0] leaves;
-  logic [QtyW-1:0] visible_left;
-  logic [QtyW-1:0] refill_qty;
+  typedef logic [LevelQtyW-1:0] level_qty_t;
+
+  // --------------------------------------------------------------------------
+  // Compares on the head order
+  // --------------------------------------------------------------------------
+
+  // Every result below is a mux of sums that start together when the order
+  // row arrives. Nothing waits for a difference to be tested first, because a
+  // subtract, zero test and second add in series do not fit in the cycle.
+  logic [QtyW-1:0] visible;
+  logic [QtyW-1:0] hidden;
+  logic [QtyW-1:0] peak;
+  logic            taken;
+  logic            peak_below_hidden;
+  logic            reduce_in_hidden;
   logic            refill;
-  logic [QtyW-1:0] reduce_left;
-  logic [QtyW-1:0] reduce_visible;
   logic            removed;
 
-  assign leaves       = resting_i.visible + resting_i.hidden;
-  assign visible_left = resting_i.visible - fill_qty_i;
-  assign refill_qty   = (resting_i.peak < resting_i.hidden) ? resting_i.peak : resting_i.hidden;
+  assign visible           = resting_i.visible;
+  assign hidden            = resting_i.hidden;
+  assign peak              = resting_i.peak;
+  assign taken             = partial_i >= visible;
+  assign peak_below_hidden = peak < hidden;
+  assign reduce_in_hidden  = remaining_i < hidden;
 
   if (Cfg.EnIceberg) begin : gen_refill
-    assign refill = (action_i == ActFill) && (visible_left == '0) && (resting_i.hidden != '0);
+    assign refill = (action_i == ActFill) && taken && (hidden != '0);
   end else begin : gen_no_refill
     assign refill = 1'b0;
   end
 
-  assign reduce_left = leaves - remaining_i;
-  assign reduce_visible = (resting_i.visible < reduce_left) ? resting_i.visible : reduce_left;
-  assign removed        = (action_i == ActRemove) || (action_i == ActFill && visible_left == '0 &&
-                                                      !refill);
+  assign removed = (action_i == ActRemove) || (action_i == ActFill && taken && !refill);
 
-  assign refill_o = refill;
+  assign taken_o        = taken;
+  assign refill_o       = refill;
   assign resting_done_o = removed;
-  assign level_empty_o = removed && (level_i.count == LevelCountW'(1));
+  assign level_empty_o  = removed && (level_i.count == LevelCountW'(1));
+
+  // --------------------------------------------------------------------------
+  // Sums
+  // --------------------------------------------------------------------------
+
+  logic [QtyW-1:0] leaves;
+  logic [QtyW-1:0] visible_left;
+  logic [QtyW-1:0] remaining_left;
+  logic [QtyW-1:0] leaves_left;
+  logic [QtyW-1:0] refill_qty;
+
+  assign leaves         = visible + hidden;
+  assign visible_left   = visible - partial_i;
+  assign remaining_left = remaining_i - visible;
+  assign leaves_left    = visible + hidden - partial_i;
+  assign refill_qty     = peak_below_hidden ? peak : hidden;
+
+  // A level total changes by less than 2^33 per op, so each new total adds
+  // the order quantities to the low word only and picks the high part from
+  // three increments of the old one (a carry-select split).
+  localparam int unsigned HighW = LevelQtyW - QtyW;
+
+  typedef logic [QtyW+1:0] low_sum_t;
+  typedef logic [HighW-1:0] high_t;
+
+  function automatic level_qty_t join_high(input high_t high, input high_t high_up,
+                                           input high_t high_down, input low_sum_t low);
+    unique case (low[QtyW+1:QtyW])
+      2'b01:   return {high_up, low[QtyW-1:0]};
+      2'b11:   return {high_down, low[QtyW-1:0]};
+      default: return {high, low[QtyW-1:0]};
+    endcase
+  endfunction
+
+  high_t      visible_high;
+  high_t      visible_high_up;
+  high_t      visible_high_down;
+  high_t      hidden_high;
+  high_t      hidden_high_up;
+  high_t      hidden_high_down;
+  low_sum_t   visible_low;
+  low_sum_t   hidden_low;
+  level_qty_t level_visible;
+  level_qty_t level_hidden;
+  level_qty_t visible_partial;
+  level_qty_t visible_taken;
+  level_qty_t visible_refill_peak;
+  level_qty_t visible_refill_hidden;
+  level_qty_t visible_removed;
+  level_qty_t visible_reduced;
+  level_qty_t hidden_refill_peak;
+  level_qty_t hidden_removed;
+  level_qty_t hidden_reduced;
+
+  assign level_visible     = level_i.visible;
+  assign level_hidden      = level_i.hidden;
+  assign visible_high      = level_visible[LevelQtyW-1:QtyW];
+  assign visible_high_up   = visible_high + high_t'(1);
+  assign visible_high_down = visible_high - high_t'(1);
+  assign hidden_high       = level_hidden[LevelQtyW-1:QtyW];
+  assign hidden_high_up    = hidden_high + high_t'(1);
+  assign hidden_high_down  = hidden_high - high_t'(1);
+  assign visible_low       = low_sum_t'(level_visible[QtyW-1:0]);
+  assign hidden_low        = low_sum_t'(level_hidden[QtyW-1:0]);
+
+  assign visible_partial = join_high(visible_high, visible_high_up, visible_high_down,
+                                     visible_low - low_sum_t'(partial_i));
+  assign visible_removed = join_high(visible_high, visible_high_up, visible_high_down,
+                                     visible_low - low_sum_t'(visible));
+  assign visible_refill_peak = join_high(visible_high, visible_high_up, visible_high_down,
+                                         visible_low - low_sum_t'(visible) + low_sum_t'(peak));
+  assign visible_refill_hidden = join_high(visible_high, visible_high_up, visible_high_down,
+                                           visible_low - low_sum_t'(visible) +
+                                           low_sum_t'(hidden));
+  assign visible_reduced = join_high(visible_high, visible_high_up, visible_high_down,
+                                     visible_low + low_sum_t'(hidden) - low_sum_t'(remaining_i));
+  assign hidden_refill_peak = join_high(hidden_high, hidden_high_up, hidden_high_down,
+                                        hidden_low - low_sum_t'(peak));
+  assign hidden_removed = join_high(hidden_high, hidden_high_up, hidden_high_down,
+                                    hidden_low - low_sum_t'(hidden));
+  assign hidden_reduced = join_high(hidden_high, hidden_high_up, hidden_high_down,
+                                    hidden_low - low_sum_t'(remaining_i));
+
+  always_comb begin
+    if (!refill) begin
+      visible_taken = visible_removed;
+    end else if (peak_below_hidden) begin
+      visible_taken = visible_refill_peak;
+    end else begin
+      visible_taken = visible_refill_hidden;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Quantities
@@ -64,9 +168,9 @@ module crl_match_fill #(
   always_comb begin
     unique case (action_i)
       ActFill: begin
-        remaining_o = remaining_i - fill_qty_i;
-        quantity_o  = fill_qty_i;
-        leaves_o    = refill ? leaves - fill_qty_i : visible_left + resting_i.hidden;
+        remaining_o = taken ? remaining_left : '0;
+        quantity_o  = taken ? visible : partial_i;
+        leaves_o    = taken ? hidden : leaves_left;
       end
       ActRemove: begin
         remaining_o = remaining_i;
@@ -76,7 +180,7 @@ module crl_match_fill #(
       ActReduce: begin
         remaining_o = '0;
         quantity_o  = remaining_i;
-        leaves_o    = reduce_left;
+        leaves_o    = leaves - remaining_i;
       end
       default: begin
         remaining_o = '0;
@@ -94,16 +198,16 @@ module crl_match_fill #(
     row_o = resting_i;
     unique case (action_i)
       ActFill: begin
-        row_o.visible = refill ? refill_qty : visible_left;
-        row_o.hidden  = refill ? resting_i.hidden - refill_qty : resting_i.hidden;
+        row_o.visible = refill ? refill_qty : (taken ? '0 : visible_left);
+        row_o.hidden  = refill ? hidden - refill_qty : hidden;
         row_o.in_use  = !removed;
       end
       ActRemove: begin
         row_o.in_use = 1'b0;
       end
       ActReduce: begin
-        row_o.visible = reduce_visible;
-        row_o.hidden  = reduce_left - reduce_visible;
+        row_o.visible = reduce_in_hidden ? visible : leaves - remaining_i;
+        row_o.hidden  = reduce_in_hidden ? hidden - remaining_i : '0;
       end
       default: row_o = resting_i;
     endcase
@@ -119,19 +223,18 @@ module crl_match_fill #(
     level_o = level_i;
     unique case (action_i)
       ActFill: begin
-        level_o.visible = level_i.visible - LevelQtyW'(fill_qty_i) +
-                          (refill ? LevelQtyW'(refill_qty) : '0);
-        level_o.hidden = level_i.hidden - (refill ? LevelQtyW'(refill_qty) : '0);
+        level_o.visible = taken ? visible_taken : visible_partial;
+        if (refill) begin
+          level_o.hidden = peak_below_hidden ? hidden_refill_peak : hidden_removed;
+        end
       end
       ActRemove: begin
-        level_o.visible = level_i.visible - LevelQtyW'(resting_i.visible);
-        level_o.hidden  = level_i.hidden - LevelQtyW'(resting_i.hidden);
+        level_o.visible = visible_removed;
+        level_o.hidden  = hidden_removed;
       end
       ActReduce: begin
-        level_o.visible = level_i.visible - LevelQtyW'(resting_i.visible) +
-                          LevelQtyW'(reduce_visible);
-        level_o.hidden = level_i.hidden - LevelQtyW'(resting_i.hidden) +
-                         LevelQtyW'(reduce_left - reduce_visible);
+        level_o.visible = reduce_in_hidden ? level_visible : visible_reduced;
+        level_o.hidden  = reduce_in_hidden ? hidden_reduced : hidden_removed;
       end
       default: level_o = level_i;
     endcase

@@ -6,6 +6,7 @@
 module crl_match_outcome (
     input crl_match_pkg::op_t  op_i,
     input crl_match_pkg::ctx_t ctx_i,
+    input logic                scan_reached_i,
 
     output crl_pkg::crl_ctx_t       update_prog_o,
     output crl_match_pkg::op_kind_e update_kind_o,
@@ -59,7 +60,7 @@ module crl_match_outcome (
       end
 
       OpScan: begin
-        if (op8.prog.scan_sum == op8.agg.needed) begin
+        if (scan_reached_i) begin
           update_kind_o = OpHead;
         end else if (op8.prog.flags[FlagScanStop]) begin
           update_kind_o = OpScanEnd;

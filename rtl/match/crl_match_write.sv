@@ -19,6 +19,7 @@ module crl_match_write #(
     output crl_pkg::crl_level_t                       level_wdata_o,
     output logic                                      bitmap_write_o,
     output logic                 [  Cfg.NumTicks-1:0] bitmap_wdata_o,
+    output logic                                      scan_reached_o,
     output logic                                      result_valid_o,
     output crl_pkg::crl_result_t                      result_o
 );
@@ -60,9 +61,22 @@ module crl_match_write #(
 
   assign prog6 = op6.from_head ? op6.prog : ctx6.prog;
 
+  // A fill that leaves visible quantity behind takes the remaining quantity,
+  // and an uncross fill the rest of its volume, saturated to the order width
+  logic [QtyW-1:0] fill_partial;
+
+  always_comb begin
+    fill_partial = prog6.remaining;
+    if (op6.kind == OpCross) begin
+      fill_partial = (prog6.auction.buy_total[QtyW+SlotW:QtyW] != '0) ? '1 :
+                     prog6.auction.buy_total[QtyW-1:0];
+    end
+  end
+
   // Fill arithmetic
   crl_order_t            fill_row;
   crl_level_t            fill_level;
+  logic                  fill_taken;
   logic                  fill_refill;
   logic                  fill_done;
   logic                  fill_empty;
@@ -74,13 +88,14 @@ module crl_match_write #(
       .Cfg(Cfg)
   ) u_fill (
       .remaining_i   (prog6.remaining),
+      .partial_i     (fill_partial),
       .resting_i     (op6.row),
       .level_i       (op6.level),
       .next_i        (next6),
-      .fill_qty_i    (op6.fill_qty),
       .action_i      (op6.action),
       .row_o         (fill_row),
       .level_o       (fill_level),
+      .taken_o       (fill_taken),
       .refill_o      (fill_refill),
       .resting_done_o(fill_done),
       .level_empty_o (fill_empty),
@@ -122,15 +137,59 @@ module crl_match_write #(
   logic [SlotW-1:0] sweep_prev;
   assign sweep_prev = SlotW'(prog6.scan_sum);
 
+  // Level totals add a change below 2^33 to the low word and take the high
+  // part from three increments of the old one, a carry-select split that
+  // keeps a 51-bit carry chain out of the cycle.
+  localparam int unsigned HighW = LevelQtyW - QtyW;
+
+  typedef logic [QtyW+1:0] low_sum_t;
+  typedef logic [HighW-1:0] high_t;
+
+  typedef struct packed {
+    high_t same;
+    high_t up;
+    high_t down;
+  } highs_t;
+
+  function automatic logic [LevelQtyW-1:0] join_high(input highs_t high, input low_sum_t low);
+    unique case (low[QtyW+1:QtyW])
+      2'b01:   return {high.up, low[QtyW-1:0]};
+      2'b11:   return {high.down, low[QtyW-1:0]};
+      default: return {high.same, low[QtyW-1:0]};
+    endcase
+  endfunction
+
+  highs_t   visible_high6;
+  highs_t   hidden_high6;
+  low_sum_t visible_low6;
+  low_sum_t hidden_low6;
+  logic     reduce_in_visible;
+
+  assign visible_high6.same = op6.level.visible[LevelQtyW-1:QtyW];
+  assign visible_high6.up   = visible_high6.same + high_t'(1);
+  assign visible_high6.down = visible_high6.same - high_t'(1);
+  assign hidden_high6.same  = op6.level.hidden[LevelQtyW-1:QtyW];
+  assign hidden_high6.up    = hidden_high6.same + high_t'(1);
+  assign hidden_high6.down  = hidden_high6.same - high_t'(1);
+  assign visible_low6       = low_sum_t'(op6.level.visible[QtyW-1:0]);
+  assign hidden_low6        = low_sum_t'(op6.level.hidden[QtyW-1:0]);
+  assign reduce_in_visible  = ctx6.msg.quantity <= op6.row.visible;
+
   always_comb begin
     unlink_level = op6.level;
     if (op6.kind == OpNamed && op6.named == NamedReduce) begin
-      unlink_level.visible = op6.level.visible - LevelQtyW'(op6.row.visible) + LevelQtyW'(reduce_visible);
-      unlink_level.hidden  = op6.level.hidden - LevelQtyW'(op6.row.hidden) + LevelQtyW'(reduce_hidden);
+      if (!reduce_in_visible) begin
+        unlink_level.hidden = join_high(hidden_high6, hidden_low6 - low_sum_t'(op6.row.hidden) +
+                                        low_sum_t'(ctx6.msg.quantity) - low_sum_t'(op6.row.visible));
+      end else begin
+        unlink_level.visible = join_high(visible_high6, visible_low6 -
+                                         low_sum_t'(op6.row.visible) + low_sum_t'(ctx6.msg.quantity));
+        unlink_level.hidden = join_high(hidden_high6, hidden_low6 - low_sum_t'(op6.row.hidden));
+      end
     end else begin
       unlink_level.count   = op6.level.count - LevelCountW'(1);
-      unlink_level.visible = op6.level.visible - LevelQtyW'(op6.row.visible);
-      unlink_level.hidden  = op6.level.hidden - LevelQtyW'(op6.row.hidden);
+      unlink_level.visible = join_high(visible_high6, visible_low6 - low_sum_t'(op6.row.visible));
+      unlink_level.hidden  = join_high(hidden_high6, hidden_low6 - low_sum_t'(op6.row.hidden));
       if (unlink_is_head) begin
         unlink_level.head = unlink_next;
       end
@@ -147,19 +206,26 @@ module crl_match_write #(
   crl_order_t             place_row;
   logic       [SlotW-1:0] agg_slot6;
 
-  assign agg_slot6 = slot_of(op6.agg.id);
-  assign place_visible = (op6.agg.peak != '0) ? min_qty(
-      op6.agg.peak, prog6.remaining
-  ) : prog6.remaining;
-  assign place_hidden = prog6.remaining - place_visible;
+  logic                   place_split;
+
+  assign agg_slot6     = slot_of(op6.agg.id);
+  assign place_split   = (op6.agg.peak != '0) && (op6.agg.peak < prog6.remaining);
+  assign place_visible = place_split ? op6.agg.peak : prog6.remaining;
+  assign place_hidden  = place_split ? prog6.remaining - op6.agg.peak : '0;
 
   always_comb begin
     place_level = op6.level;
     if (op6.exists) begin
       place_level.tail    = agg_slot6;
       place_level.count   = op6.level.count + LevelCountW'(1);
-      place_level.visible = op6.level.visible + LevelQtyW'(place_visible);
-      place_level.hidden  = op6.level.hidden + LevelQtyW'(place_hidden);
+      if (place_split) begin
+        place_level.visible = join_high(visible_high6, visible_low6 + low_sum_t'(op6.agg.peak));
+        place_level.hidden  = join_high(hidden_high6, hidden_low6 + low_sum_t'(prog6.remaining) -
+                                        low_sum_t'(op6.agg.peak));
+      end else begin
+        place_level.visible = join_high(visible_high6, visible_low6 +
+                                        low_sum_t'(prog6.remaining));
+      end
     end else begin
       place_level.head    = agg_slot6;
       place_level.tail    = agg_slot6;
@@ -189,7 +255,6 @@ module crl_match_write #(
   logic            scan_by_order;
   logic            scan_level_end;
   logic [QtyW-1:0] scan_pending;
-  logic [LevelQtyW:0] scan_total;
   logic [QtyW-1:0] scan_sum;
   logic [QtyW-1:0] scan_count;
 
@@ -202,20 +267,53 @@ module crl_match_write #(
   assign scan_level_end = scan_count == 32'd1;
   assign scan_pending   = (op6.at_head ? '0 : prog6.filled) + (op6.own ? '0 : op6.row.hidden);
 
+  // The saturated sum needs only the low word of the total, because a level
+  // total at or above 2^32 always reaches the needed quantity. The addends
+  // are chosen from registered fields, and an own-group order selects the old
+  // sum after the adders, so the row feeds one carry-save tree.
+  typedef logic [QtyW+2:0] scan_qty_t;
+
+  scan_qty_t scan_visible;
+  scan_qty_t scan_hidden;
+  scan_qty_t scan_carried;
+  logic [QtyW-1:0] scan_total;
+  scan_qty_t scan_excess;
+  logic      scan_level_high;
+  logic      scan_reached;
+
   always_comb begin
-    scan_total = (LevelQtyW+1)'(prog6.scan_sum);
-    if (!scan_by_order) begin
-      scan_total = scan_total + (LevelQtyW+1)'(op6.level.visible) + (LevelQtyW+1)'(op6.level.hidden);
-    end else if (op6.agg.stp_mode == StpCancelResting) begin
-      if (!op6.own) begin
-        scan_total = scan_total + (LevelQtyW+1)'(op6.row.visible) + (LevelQtyW+1)'(op6.row.hidden);
+    scan_visible = scan_qty_t'(op6.level.visible[QtyW-1:0]);
+    scan_hidden  = scan_qty_t'(op6.level.hidden[QtyW-1:0]);
+    scan_carried = '0;
+    if (scan_by_order) begin
+      scan_visible = scan_qty_t'(op6.row.visible);
+      scan_hidden  = '0;
+      if (op6.agg.stp_mode == StpCancelResting || scan_level_end) begin
+        scan_hidden = scan_qty_t'(op6.row.hidden);
       end
-    end else if (!op6.own) begin
-      scan_total = scan_total + (LevelQtyW+1)'(op6.row.visible) + (scan_level_end ? (LevelQtyW+1)'(scan_pending) : '0);
+      if (op6.agg.stp_mode != StpCancelResting && scan_level_end && !op6.at_head) begin
+        scan_carried = scan_qty_t'(prog6.filled);
+      end
     end
   end
 
-  assign scan_sum = (scan_total >= (LevelQtyW+1)'(op6.agg.needed)) ? op6.agg.needed : scan_total[QtyW-1:0];
+  assign scan_level_high = !scan_by_order &&
+                           (op6.level.visible[LevelQtyW-1:QtyW] != '0 ||
+                            op6.level.hidden[LevelQtyW-1:QtyW] != '0);
+  assign scan_total  = prog6.scan_sum + scan_visible[QtyW-1:0] + scan_hidden[QtyW-1:0] +
+                       scan_carried[QtyW-1:0];
+  assign scan_excess = scan_qty_t'(prog6.scan_sum) + scan_visible + scan_hidden + scan_carried -
+                       scan_qty_t'(op6.agg.needed);
+
+  always_comb begin
+    if (scan_by_order && op6.own) begin
+      scan_reached = prog6.scan_sum >= op6.agg.needed;
+      scan_sum     = scan_reached ? op6.agg.needed : prog6.scan_sum;
+    end else begin
+      scan_reached = scan_level_high || !scan_excess[QtyW+2];
+      scan_sum     = scan_reached ? op6.agg.needed : scan_total;
+    end
+  end
 
   // Which writes the op makes
   logic order_write6;
@@ -593,7 +691,8 @@ module crl_match_write #(
         if (op6.kind == OpFill) begin
           op_o.prog.remaining = agg_left6;
           if (op6.action == ActFill) begin
-            op_o.prog.filled = prog6.filled + fill_quantity;
+            op_o.prog.filled = fill_taken ? prog6.filled + op6.row.visible :
+                                            prog6.filled + fill_partial;
           end
           if (op6.stp_both) begin
             op_o.prog.flags[FlagStpCancel] = 1'b1;
@@ -609,7 +708,8 @@ module crl_match_write #(
         end
       end
       OpCross: begin
-        op_o.prog.auction.buy_total = prog6.auction.buy_total - (QtyW + SlotW + 1)'(fill_quantity);
+        op_o.prog.auction.buy_total = fill_taken ?
+            prog6.auction.buy_total - (QtyW + SlotW + 1)'(op6.row.visible) : '0;
       end
       OpWalk: begin
         op_o.prog.count = prog6.count + 32'(op6.valid);
@@ -631,6 +731,7 @@ module crl_match_write #(
   assign order_addr_o   = (op6.kind == OpPlace) ? agg_slot6 : op6.slot;
   assign level_write_o  = level_write6;
   assign bitmap_write_o = bitmap_write6;
+  assign scan_reached_o = scan_reached;
   assign result_valid_o = has_result6;
   assign result_o       = result6;
 
