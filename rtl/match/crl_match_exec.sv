@@ -66,6 +66,27 @@ module crl_match_exec #(
     end
   end
 
+  // The outcome learns whether the op used up the aggressor or the uncross
+  // volume from compares on the row, in parallel with the written sums.
+  logic [QtyW-1:0]     remaining8;
+  logic [QtyW+SlotW:0] cross_left8;
+  logic                used_up8;
+  logic                cross_spent8;
+
+  assign remaining8   = ctx_i.prog.remaining;
+  assign cross_left8  = ctx_i.prog.auction.buy_total;
+  assign cross_spent8 = (cross_left8[QtyW+SlotW:QtyW] == '0) &&
+                        (cross_left8[QtyW-1:0] <= row8.visible);
+
+  always_comb begin
+    unique case (action8)
+      ActFill:   used_up8 = remaining8 <= row8.visible;
+      ActRemove: used_up8 = (op_i.agg.stp_mode == StpDecrement) ? (decrement_excess8 == '1) :
+                                                                  (remaining8 == '0);
+      default:   used_up8 = 1'b1;
+    endcase
+  end
+
   always_comb begin
     op8 = op_i;
     if (searches_row(op_i.kind)) begin
@@ -115,6 +136,8 @@ module crl_match_exec #(
       .op_i         (op_written),
       .ctx_i        (ctx_i),
       .scan_reached_i(scan_reached8),
+      .used_up_i     (used_up8),
+      .cross_spent_i (cross_spent8),
       .update_prog_o(update_prog_o),
       .update_kind_o(update_kind_o),
       .update_done_o(update_done_o)

@@ -7,6 +7,8 @@ module crl_match_outcome (
     input crl_match_pkg::op_t  op_i,
     input crl_match_pkg::ctx_t ctx_i,
     input logic                scan_reached_i,
+    input logic                used_up_i,
+    input logic                cross_spent_i,
 
     output crl_pkg::crl_ctx_t       update_prog_o,
     output crl_match_pkg::op_kind_e update_kind_o,
@@ -46,7 +48,7 @@ module crl_match_outcome (
 
     unique case (op8.kind)
       OpFill: begin
-        if (op8.action == ActAggressor || op8.prog.remaining == '0) begin
+        if (used_up_i) begin
           update_done_o = 1'b1;
         end else if (op8.prog.flags[FlagStpCancel]) begin
           update_kind_o = OpRemainder;
@@ -162,7 +164,7 @@ module crl_match_outcome (
       // The buys fill V down from the best bid, then the sells up from the
       // best ask, and the state op ends the message
       OpCross: begin
-        if (op8.prog.auction.buy_total == '0 || !next_found) begin
+        if (cross_spent_i || !next_found) begin
           if (!op8.prog.flags[FlagSideSell]) begin
             update_kind_o                     = OpCross;
             update_prog_o.cursor_tick         = op8.top.ask_tick;
