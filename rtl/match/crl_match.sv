@@ -703,6 +703,9 @@ module crl_match #(
   crl_match_exec #(
       .Cfg(Cfg)
   ) u_exec (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .kind7_i       (op_q[7].kind),
       .op_i          (with_ffs(op_q[8], 8)),
       .ctx_i         (ctx8),
       .order_rdata_i (order_rdata_i),

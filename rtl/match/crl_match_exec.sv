@@ -6,6 +6,12 @@
 module crl_match_exec #(
     parameter crl_pkg::crl_cfg_t Cfg = crl_pkg::CfgDefault
 ) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Kind of the op at c7, which is the next op_i
+    input crl_match_pkg::op_kind_e kind7_i,
+
     input crl_match_pkg::op_t                       op_i,
     input crl_match_pkg::ctx_t                      ctx_i,
     input crl_pkg::crl_order_t                      order_rdata_i,
@@ -39,6 +45,18 @@ module crl_match_exec #(
   logic       [     1:0] action8;
 
   assign row8 = order_rdata_i;
+
+  // The row select fans out to every field of the row, so it is decoded from
+  // the kind at c7 and registered
+  logic row_read8_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_read8_q <= 1'b0;
+    end else begin
+      row_read8_q <= searches_row(kind7_i);
+    end
+  end
 
   if (Cfg.EnStp) begin : gen_stp
     assign stp_hit8 = (op_i.agg.stp_mode != StpNone) && (op_i.agg.stp_group != '0) &&
@@ -89,7 +107,7 @@ module crl_match_exec #(
 
   always_comb begin
     op8 = op_i;
-    if (searches_row(op_i.kind)) begin
+    if (row_read8_q) begin
       op8.row = row8;
     end
     op8.action   = action8;
@@ -153,5 +171,26 @@ module crl_match_exec #(
     op_o.level_we   = level_write8;
     op_o.bitmap_we  = bitmap_write8;
   end
+
+`ifndef SYNTHESIS
+  a_row_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      op_i.valid |-> row_read8_q == searches_row(op_i.kind));
+
+  a_fill_used_up :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      op_i.valid && op_i.kind == OpFill |->
+      used_up8 == (action8 == ActAggressor || op_written.prog.remaining == '0));
+
+  a_cross_spent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      op_i.valid && op_i.kind == OpCross |->
+      cross_spent8 == (op_written.prog.auction.buy_total == '0));
+
+  a_scan_reached :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      op_i.valid && op_i.kind == OpScan |->
+      scan_reached8 == (op_written.prog.scan_sum == op_i.agg.needed));
+`endif
 
 endmodule
