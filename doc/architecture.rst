@@ -351,6 +351,21 @@ c10    instrument dynamic row and book top row written
 c11    finish or park to the dispatcher
 =====  ========================================================================
 
+The order row and next link arrive at the start of c8, so every c8 sum
+that uses the row is formed in parallel with the compares that select it.
+The remaining quantity is compared with the head order's visible quantity,
+and for a decrement with its visible plus hidden quantity as one carry-save
+sum, and the new quantities are then chosen among the candidate sums. A
+level total changes by less than 2^33 in one op, so the change is added to
+its low 32 bits and the high bits are taken from the old value, its
+increment or its decrement (a carry-select split). The pre-scan keeps only
+the low word of its total, because a level total of 2^32 or more always
+reaches the needed quantity. The outcome takes three flags from the
+compares (remaining quantity used up, uncross volume used up, pre-scan sum
+reached) instead of testing the written sums. Whether the op uses the row
+read at c6 or the row it holds since c2 is decoded from its kind at c7 and
+registered.
+
 A named op's bitmap row arrives at c5 and its find-first-set runs from c6,
 with the result by c8 (512 ticks) or c9 (2,048 ticks), in time for its
 top-row write at c10. The find-first-set units take one input per cycle, so
