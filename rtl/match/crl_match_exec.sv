@@ -6,6 +6,12 @@
 module crl_match_exec #(
     parameter crl_pkg::crl_cfg_t Cfg = crl_pkg::CfgDefault
 ) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Kind of the op at c7, which is the next op_i
+    input crl_match_pkg::op_kind_e kind7_i,
+
     input crl_match_pkg::op_t                       op_i,
     input crl_match_pkg::ctx_t                      ctx_i,
     input crl_pkg::crl_order_t                      order_rdata_i,
@@ -34,12 +40,23 @@ module crl_match_exec #(
 
   op_t                   op8;
   crl_order_t            row8;
-  logic       [QtyW-1:0] leaves8;
   logic                  stp_hit8;
+  logic                  keeps_reserve8;
   logic       [     1:0] action8;
 
-  assign row8    = order_rdata_i;
-  assign leaves8 = row8.visible + row8.hidden;
+  assign row8 = order_rdata_i;
+
+  // The row select fans out to every field of the row, so it is decoded from
+  // the kind at c7 and registered
+  logic row_read8_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_read8_q <= 1'b0;
+    end else begin
+      row_read8_q <= searches_row(kind7_i);
+    end
+  end
 
   if (Cfg.EnStp) begin : gen_stp
     assign stp_hit8 = (op_i.agg.stp_mode != StpNone) && (op_i.agg.stp_group != '0) &&
@@ -48,41 +65,56 @@ module crl_match_exec #(
     assign stp_hit8 = 1'b0;
   end
 
-  // The uncross remainder can pass 2^32, so only its low word is compared
-  logic [QtyW+SlotW:0] cross_left8;
-  logic                cross_takes_visible8;
+  // The decrement compare takes visible + hidden - remaining - 1 as one
+  // carry-save sum and reads its sign, so no add comes before the compare
+  logic [QtyW+1:0] decrement_excess8;
 
-  assign cross_left8 = ctx_i.prog.auction.buy_total;
-  assign cross_takes_visible8 = (cross_left8[QtyW+SlotW:QtyW] != '0) ||
-                                (cross_left8[QtyW-1:0] >= row8.visible);
+  assign decrement_excess8 = (QtyW + 2)'(row8.visible) + (QtyW + 2)'(row8.hidden) +
+                             ~(QtyW + 2)'(ctx_i.prog.remaining);
+  assign keeps_reserve8    = !decrement_excess8[QtyW+1];
 
   always_comb begin
     action8 = ActFill;
     if (stp_hit8) begin
       unique case (op_i.agg.stp_mode)
         StpCancelAggressor: action8 = ActAggressor;
-        StpDecrement: action8 = (ctx_i.prog.remaining >= leaves8) ? ActRemove : ActReduce;
+        StpDecrement: action8 = keeps_reserve8 ? ActReduce : ActRemove;
         default: action8 = ActRemove;
       endcase
     end
   end
 
+  // The outcome learns whether the op used up the aggressor or the uncross
+  // volume from compares on the row, in parallel with the written sums.
+  logic [QtyW-1:0]     remaining8;
+  logic [QtyW+SlotW:0] cross_left8;
+  logic                used_up8;
+  logic                cross_spent8;
+
+  assign remaining8   = ctx_i.prog.remaining;
+  assign cross_left8  = ctx_i.prog.auction.buy_total;
+  assign cross_spent8 = (cross_left8[QtyW+SlotW:QtyW] == '0) &&
+                        (cross_left8[QtyW-1:0] <= row8.visible);
+
+  always_comb begin
+    unique case (action8)
+      ActFill:   used_up8 = remaining8 <= row8.visible;
+      ActRemove: used_up8 = (op_i.agg.stp_mode == StpDecrement) ? (decrement_excess8 == '1) :
+                                                                  (remaining8 == '0);
+      default:   used_up8 = 1'b1;
+    endcase
+  end
+
   always_comb begin
     op8 = op_i;
-    if (searches_row(op_i.kind)) begin
+    if (row_read8_q) begin
       op8.row = row8;
     end
     op8.action   = action8;
     op8.stp_both = stp_hit8 && op_i.agg.stp_mode == StpCancelBoth;
-    unique case (action8)
-      ActFill:   op8.fill_qty = min_qty(ctx_i.prog.remaining, row8.visible);
-      ActRemove: op8.fill_qty = row8.visible;
-      default:   op8.fill_qty = '0;
-    endcase
     if (op_i.kind == OpCross) begin
       op8.action   = ActFill;
       op8.stp_both = 1'b0;
-      op8.fill_qty = cross_takes_visible8 ? row8.visible : cross_left8[QtyW-1:0];
     end
     op8.own = (op_i.kind == OpSweep) ?
               (ctx_i.msg.quantity[0] || row8.session == ctx_i.msg.session) :
@@ -96,6 +128,7 @@ module crl_match_exec #(
   logic                    level_write8;
   crl_level_t              level_wdata8;
   logic                    bitmap_write8;
+  logic                    scan_reached8;
 
   crl_match_write #(
       .Cfg(Cfg)
@@ -112,6 +145,7 @@ module crl_match_exec #(
       .level_wdata_o (level_wdata8),
       .bitmap_write_o(bitmap_write8),
       .bitmap_wdata_o(bitmap_wdata_o),
+      .scan_reached_o(scan_reached8),
       .result_valid_o(result_valid_o),
       .result_o      (result_o)
   );
@@ -119,6 +153,9 @@ module crl_match_exec #(
   crl_match_outcome u_outcome (
       .op_i         (op_written),
       .ctx_i        (ctx_i),
+      .scan_reached_i(scan_reached8),
+      .used_up_i     (used_up8),
+      .cross_spent_i (cross_spent8),
       .update_prog_o(update_prog_o),
       .update_kind_o(update_kind_o),
       .update_done_o(update_done_o)
@@ -134,5 +171,26 @@ module crl_match_exec #(
     op_o.level_we   = level_write8;
     op_o.bitmap_we  = bitmap_write8;
   end
+
+`ifndef SYNTHESIS
+  a_row_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      op_i.valid |-> row_read8_q == searches_row(op_i.kind));
+
+  a_fill_used_up :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      op_i.valid && op_i.kind == OpFill |->
+      used_up8 == (action8 == ActAggressor || op_written.prog.remaining == '0));
+
+  a_cross_spent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      op_i.valid && op_i.kind == OpCross |->
+      cross_spent8 == (op_written.prog.auction.buy_total == '0));
+
+  a_scan_reached :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      op_i.valid && op_i.kind == OpScan |->
+      scan_reached8 == (op_written.prog.scan_sum == op_i.agg.needed));
+`endif
 
 endmodule
