@@ -149,7 +149,6 @@ package crl_match_pkg;
     logic             reject_free;
     logic             exists;
     logic [1:0]       action;
-    logic [QtyW-1:0]  fill_qty;
     logic             stp_both;
     logic             own;
     logic             crossed;
