@@ -1,14 +1,13 @@
 # ============================================================================
 # crl_synth.mk
-# Full-size default build for synthesis and timing
+# Full-size build for synthesis and timing
 # ============================================================================
 
-CRL_BUILD = default
+CRL_BUILD ?= default
 
 include $(dir $(lastword $(MAKEFILE_LIST)))crl_flow.mk
 
-export DESIGN_NAME       = crl_default
-export DESIGN_NICKNAME   = crl_default
-export CORE_UTILIZATION  = 30
-export PLACE_DENSITY     = 0.55
-export NUM_CORES         ?= 4
+export DESIGN_NAME           = crl_$(CRL_BUILD)
+export DESIGN_NICKNAME       = crl_$(CRL_BUILD)
+export SYNTH_CANONICALIZE_TCL = $(CRL_ROOT)/syn/crl_keep_units.tcl
+export NUM_CORES             ?= 4
