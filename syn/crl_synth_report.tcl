@@ -1,0 +1,226 @@
+# ============================================================================
+# crl_synth_report.tcl
+# Cell counts and buffered timing of each unit
+# ============================================================================
+
+set units {
+  u_ingress u_sequencer u_risk u_instrument u_dispatch u_match
+  u_order_pool u_ladder u_auction u_journal u_report u_control
+}
+set array_limit_bits 4096
+set report [open $::env(CRL_REPORT) w]
+
+# Unit of an instance or pin name, "top" for the engine glue and the ports.
+# OpenDB escapes the divider and brackets of flattened names.
+proc unit_of { name } {
+  if { [regexp {^\\?u_engine[./](u_[a-z_]+)\\?[./]} $name -> unit]
+       && [lsearch -exact $::units $unit] >= 0 } {
+    return $unit
+  }
+  return top
+}
+
+proc section { title } {
+  puts $::report "== $title"
+  flush $::report
+  puts "crl_synth_report: $title at [clock format [clock seconds] -format %T]"
+}
+
+# ----------------------------------------------------------------------------
+# Read
+# ----------------------------------------------------------------------------
+
+# The flow resolves the slow-corner Liberty and the LEFs, and they are read
+# where they lie in the platform.
+foreach lib $::env(LIB_FILES) {
+  read_liberty $lib
+}
+read_lef $::env(TECH_LEF)
+read_lef $::env(SC_LEF)
+foreach lef $::env(ADDITIONAL_LEFS) {
+  read_lef $lef
+}
+read_verilog $::env(RESULTS_DIR)/1_2_yosys.v
+link_design $::env(DESIGN_NAME)
+read_sdc $::env(RESULTS_DIR)/1_2_yosys.sdc
+source $::env(SET_RC_TCL)
+set_dont_use $::env(DONT_USE_CELLS)
+
+set block        [ord::get_db_block]
+set dbu          [$block getDbUnitsPerMicron]
+set first_new_id 1
+foreach inst [$block getInsts] {
+  set first_new_id [expr { max($first_new_id, [$inst getId] + 1) }]
+}
+
+# ----------------------------------------------------------------------------
+# Cells per unit
+# ----------------------------------------------------------------------------
+
+# Buffers added by the resizer have names outside every unit, so they are
+# counted with the unit of the cell that drives them.
+proc inst_unit { inst } {
+  global first_new_id driver_unit
+  set id [$inst getId]
+  if { $id < $first_new_id } {
+    return [unit_of [$inst getName]]
+  }
+  if { [info exists driver_unit($id)] } {
+    return $driver_unit($id)
+  }
+  set unit top
+  foreach iterm [$inst getITerms] {
+    if { [$iterm isInputSignal] && [$iterm getNet] ne "NULL" } {
+      set driver [[$iterm getNet] getFirstOutput]
+      if { $driver ne "NULL" } {
+        set unit [inst_unit [$driver getInst]]
+      }
+      break
+    }
+  }
+  set driver_unit($id) $unit
+  return $unit
+}
+
+proc count_cells { title } {
+  global block dbu units
+  set master_area [dict create]
+  foreach unit [concat $units top] {
+    foreach key {cells area macros macro_area} {
+      set count($unit,$key) 0
+    }
+  }
+
+  foreach inst [$block getInsts] {
+    set master [$inst getMaster]
+    set master_name [$master getName]
+    if { ![dict exists $master_area $master_name] } {
+      dict set master_area $master_name \
+        [expr { double([$master getWidth]) * [$master getHeight] / $dbu / $dbu }]
+    }
+    set area [dict get $master_area $master_name]
+    set unit [inst_unit $inst]
+    if { [$master isBlock] } {
+      incr count($unit,macros)
+      set count($unit,macro_area) [expr { $count($unit,macro_area) + $area }]
+    } else {
+      incr count($unit,cells)
+      set count($unit,area) [expr { $count($unit,area) + $area }]
+    }
+  }
+
+  section $title
+  puts $::report [format "%-14s %9s %12s %7s %12s" unit cells area_um2 macros macro_um2]
+  foreach unit [concat $units top] {
+    puts $::report [format "%-14s %9d %12.1f %7d %12.1f" $unit $count($unit,cells) \
+                      $count($unit,area) $count($unit,macros) $count($unit,macro_area)]
+  }
+}
+
+count_cells "cells after synthesis"
+
+# ----------------------------------------------------------------------------
+# Flop arrays
+# ----------------------------------------------------------------------------
+
+# Flops are grouped by register name with the mapping suffix and the bit
+# and word indices removed, so one group is one array or vector of the RTL.
+# Indices of generate blocks are kept, so each copy counts alone.
+foreach inst [$block getInsts] {
+  if { ![regexp {DFF} [[$inst getMaster] getName]] } {
+    continue
+  }
+  set name [string map {\\ {}} [$inst getName]]
+  set unit [unit_of $name]
+  regsub {^u_engine[./]u_[a-z_]+[./]} $name {} register
+  regsub {\$.*$} $register {} register
+  regexp {^(.*\.)?([^.]*)$} $register -> scope register
+  regsub -all {\[[0-9]+\]} $register {} register
+  set register $scope$register
+  incr flop_bits([list $unit $register])
+}
+
+section "flop arrays over $array_limit_bits bits"
+puts $report [format "%-14s %9s  %s" unit bits register]
+foreach key [lsort [array names flop_bits]] {
+  if { $flop_bits($key) > $array_limit_bits } {
+    puts $report [format "%-14s %9d  %s" [lindex $key 0] $flop_bits($key) [lindex $key 1]]
+  }
+}
+
+# ----------------------------------------------------------------------------
+# Buffering
+# ----------------------------------------------------------------------------
+
+# No placement exists, so wires have no length and the resizer buffers for
+# the pin loads alone. Without -pre_placement it resizes the driver of a
+# net to hundreds of macro pins but inserts no buffer.
+repair_design -pre_placement -verbose
+
+section "design rules after repair"
+puts $report [format "%-14s %9d" max_slew [sta::max_slew_violation_count]]
+puts $report [format "%-14s %9d" max_cap [sta::max_capacitance_violation_count]]
+puts $report [format "%-14s %9d" max_fanout [sta::max_fanout_violation_count]]
+
+count_cells "cells after repair"
+
+# ----------------------------------------------------------------------------
+# Setup per unit
+# ----------------------------------------------------------------------------
+
+# Endpoints are flop data pins and macro inputs, so rst_ni, which has no
+# buffer tree before placement, is not timed.
+proc cell_of { pin } {
+  set name [get_full_name $pin]
+  return [string range $name 0 [expr { [string last "/" $name] - 1 }]]
+}
+
+# Cells between the start point and the end point
+proc depth_of { path_end } {
+  set start_cell [cell_of [get_property $path_end startpoint]]
+  set cells {}
+  foreach point [get_property $path_end points] {
+    set pin [get_property $point pin]
+    set cell [cell_of $pin]
+    if { [get_property $pin direction] == "output" && $cell != "" && $cell != $start_cell } {
+      lappend cells $cell
+    }
+  }
+  return [llength [lsort -unique $cells]]
+}
+
+set macro_inputs [get_pins -quiet -of_objects [get_cells -filter "is_memory == 1" *] \
+                    -filter "direction == input"]
+foreach pin [concat [all_registers -data_pins] $macro_inputs] {
+  if { ![regexp {/clk$|/[rw]clk$} [get_full_name $pin]] } {
+    lappend ends([unit_of [get_full_name $pin]]) $pin
+  }
+}
+
+section "setup per unit"
+puts $report [format "%-14s %9s %7s %5s  %s" unit slack_ps failing depth "start -> end"]
+foreach unit [concat $units top] {
+  if { ![info exists ends($unit)] } {
+    puts $report [format "%-14s %9s %7s %5s  no endpoint" $unit - - -]
+    continue
+  }
+  set failing 0
+  foreach pin $ends($unit) {
+    set slack [get_property $pin slack_max]
+    if { $slack ne "INF" && $slack < 0 } {
+      incr failing
+    }
+  }
+  set path_end [find_timing_paths -path_delay max -to $ends($unit) -group_path_count 1]
+  if { $path_end eq "" } {
+    puts $report [format "%-14s %9s %7d %5s  unconstrained" $unit - $failing -]
+    continue
+  }
+  puts $report [format "%-14s %9.1f %7d %5d  %s -> %s" $unit [get_property $path_end slack] \
+                  $failing [depth_of $path_end] \
+                  [get_full_name [get_property $path_end startpoint]] \
+                  [get_full_name [get_property $path_end endpoint]]]
+}
+
+section end
+close $report
