@@ -528,8 +528,10 @@ README's known issues.
      - The lean build generated the scan step datapath, although no
        message of that build can start a scan.
      - minor
-     - The auction unit is generated only with the auction feature, and the
-       step logic of the core folds away without it.
+     - Without the auction feature the auction unit's outputs are constant,
+       so its datapath has no load, and the core's step logic is gated by
+       the same parameter. The lean build was not synthesized to show the
+       removal.
      - top_random_8inst_lean, lint and elab of crl_lean
      - covered, passes
    * - C7

@@ -556,43 +556,30 @@ module crl_engine #(
     .ffs_high_index_o   (ffs_high_index)
   );
 
-  // A build without auctions has no scan steps, so the unit is left out
-  if (Cfg.EnAuction) begin : gen_auction
-    crl_auction #(
-      .Cfg(Cfg)
-    ) u_auction (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .step_valid_i    (auction_request),
-      .totals_i        (auction_totals),
-      .low_tick_i      (auction_low_tick),
-      .high_tick_i     (auction_high_tick),
-      .ref_valid_i     (auction_ref_valid),
-      .ref_tick_i      (auction_ref_tick),
-      .base_price_i    (auction_base_price),
-      .tick_size_i     (auction_tick_size),
-      .entry_valid_i   (auction_entry_valid),
-      .entry_side_i    (auction_entry_side),
-      .entry_occupied_i(auction_entry_occupied),
-      .entry_visible_i (auction_entry_visible),
-      .entry_hidden_i  (auction_entry_hidden),
-      .ctx_i           (auction_ctx_out),
-      .next_low_i      (auction_next_low),
-      .next_high_i     (auction_next_high),
-      .step_valid_o    (auction_valid),
-      .ctx_o           (auction_ctx_in)
-    );
-  end else begin : gen_no_auction
-    logic unused_auction;
-    assign unused_auction = ^{auction_request, auction_totals, auction_low_tick, auction_high_tick,
-                              auction_ref_valid, auction_ref_tick, auction_base_price,
-                              auction_tick_size, auction_entry_valid, auction_entry_side,
-                              auction_entry_occupied, auction_entry_visible,
-                              auction_entry_hidden, auction_ctx_out, auction_next_low,
-                              auction_next_high};
-    assign auction_valid  = 1'b0;
-    assign auction_ctx_in = '0;
-  end
+  crl_auction #(
+    .Cfg(Cfg)
+  ) u_auction (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .step_valid_i    (auction_request),
+    .totals_i        (auction_totals),
+    .low_tick_i      (auction_low_tick),
+    .high_tick_i     (auction_high_tick),
+    .ref_valid_i     (auction_ref_valid),
+    .ref_tick_i      (auction_ref_tick),
+    .base_price_i    (auction_base_price),
+    .tick_size_i     (auction_tick_size),
+    .entry_valid_i   (auction_entry_valid),
+    .entry_side_i    (auction_entry_side),
+    .entry_occupied_i(auction_entry_occupied),
+    .entry_visible_i (auction_entry_visible),
+    .entry_hidden_i  (auction_entry_hidden),
+    .ctx_i           (auction_ctx_out),
+    .next_low_i      (auction_next_low),
+    .next_high_i     (auction_next_high),
+    .step_valid_o    (auction_valid),
+    .ctx_o           (auction_ctx_in)
+  );
 
   // --------------------------------------------------------------------------
   // Reorder buffer and journal

@@ -506,16 +506,25 @@ module crl_auction #(
   // Outputs, c14
   // --------------------------------------------------------------------------
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      step_valid_o <= 1'b0;
-    end else begin
-      step_valid_o <= valid_q[13];
+  // Without auctions the outputs are constant, so synthesis removes the
+  // datapath behind them
+  if (Cfg.EnAuction) begin : gen_outputs
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        step_valid_o <= 1'b0;
+      end else begin
+        step_valid_o <= valid_q[13];
+      end
     end
-  end
 
-  always_ff @(posedge clk_i) begin
-    ctx_o <= result;
+    always_ff @(posedge clk_i) begin
+      ctx_o <= result;
+    end
+  end else begin : gen_no_outputs
+    logic unused_result;
+    assign unused_result = ^{valid_q[13], result};
+    assign step_valid_o  = 1'b0;
+    assign ctx_o         = '0;
   end
 
   // --------------------------------------------------------------------------
