@@ -481,9 +481,15 @@ README's known issues.
        the 51-bit level update and the zero test of the remainder:
        3,682 ps of logic at the default build against 1,876 ps.
      - serious
-     - C1_FIX
-     - C1_COVER
-     - C1_STATUS
+     - The fill, place, unlink and pre-scan sums are formed in parallel from
+       the row, a level total changes by carry-select on its low 34 bits,
+       the decrement compare is one carry-save sum read by its sign, and the
+       row select is registered at c7: 1,755 ps of logic by the same mapping
+       (1,563 ps at the lean build). Forming the level write data at c9 from
+       registered terms is the remaining step and is not built.
+     - every book and top-level test (behaviour), make synth (timing, not
+       rerun after the change)
+     - open
    * - C2
      - The search masks ahead of the find-first-set were formed as a
        subtract across the 512-bit row, 3,534 ps for the pair of a scan step.

@@ -100,31 +100,53 @@ the small corner, the default build and the large corner.
 The scan step figure is the slope between a book of half and of full size,
 so the fixed latency of the first op and the record op is left out.
 
-The last `make synth` run was made at the default build, full size, on
-ASAP7 at 1,876 ps, on the tree before this release's timing fixes.
-Synthesis finished with 981,757 cells and 3,107,882 um2, of which the 1,445
-fakeram and fakeregfile macros take about 2,976,000 um2. Every array over
-4,096 bits is in macros. The flow's floorplan step did not finish, so the
-slack below was read with OpenSTA on the synthesized netlist before
-buffering, at the slow corner, on data pins only. `make synth` was not run
-again for this release.
+`make synth` (`syn/run synth`) synthesizes the default build at full size
+with the OpenROAD flow's Yosys step on ASAP7, with the twelve units kept as
+modules, and then times the netlist with its own OpenROAD script: it counts
+cells per unit, buffers the high-fanout nets with
+`repair_design -pre_placement`, and reports the worst setup slack per unit on
+data pins and macro inputs at the slow corner, at 1,876 ps. No cell is
+placed, so wires have zero length. Its last run was made on the two-cycle
+core before the late changes listed below. Synthesis took 1 h 43 min
+(2.6 GB peak) and the timing script 26 min (6.6 GB peak). It ended with
+1,076,666 standard cells, 144,704 buffers added by the repair, and 1,634
+fakeram and fakeregfile macros of 3,553,368 um2, with no slew, capacitance
+or fanout violation left, and `make synth` failed on the three negative
+slacks of the table. The only array over 4,096 bits in flops is the reorder
+buffer's stored results (Corella-ME Architecture, section 5).
 
-| Unit | Worst slack (ps) | Unit | Worst slack (ps) |
-|---|---|---|---|
-| ingress | -361 | order pool | -19,012 (one net drives 512 macros) |
-| sequencer | -61 (fixed since) | ladder | -16,566 (one net drives 512 macros) |
-| risk | -117 | auction | -815 |
-| instrument | +769 | journal | -284 |
-| dispatch | +482 | report | +108 |
-| match (old core) | -862 | control | -280 |
+| Unit | Cells | Area (um2) | Macros | Worst slack (ps) | Failing endpoints |
+|---|---|---|---|---|---|
+| ingress | 149,954 | 21,164 | 13 | +60 | 0 |
+| sequencer | 285,751 | 40,594 | 0 | +564 | 0 |
+| risk | 65,127 | 9,335 | 24 | +219 | 0 |
+| instrument | 5,248 | 781 | 10 | +147 | 0 |
+| dispatch | 18,794 | 2,892 | 25 | -112 | 1,146 |
+| match | 162,875 | 23,481 | 2 | -1,038 | 3,971 |
+| order pool | 88,407 | 9,273 | 872 | +255 | 0 |
+| ladder | 52,967 | 4,972 | 644 | -1,154 | 138 |
+| auction (old evaluator, inputs tied off) | 18,142 | 2,513 | 0 | +590 | 0 |
+| journal | 166,593 | 22,003 | 2 | +108 | 0 |
+| report | 168,632 | 22,746 | 18 | +404 | 0 |
+| control | 38,797 | 5,576 | 24 | +94 | 0 |
+| engine glue | 83 | 8 | 0 | +553 | 0 |
 
-The units changed for timing in this release were measured one at a time
+The three failing units fail on paths of the matching core. The match path
+runs from the order data through the c8 fill arithmetic (71 cells), the
+ladder path is the search mask of the core in front of the find-first-set
+(68 of its 75 cells are in the core), and the dispatch path starts in the
+core's stage registers. After that run the search mask became one compare
+per bit (612 ps against 3,534 ps for the pair of a scan step, mapped alone
+with Yosys and ABC), the c8 arithmetic was made parallel (3,669 ps to
+1,755 ps of logic in `crl_match_exec`, same mapping), the scan step datapath
+moved into the auction unit with a carry-save row, and the core was split
+into smaller modules. `make synth` was not run again on those changes.
+
+The units changed for timing outside the core were measured one at a time
 with `syn/run unit NAME`, which maps the unit alone with Yosys and ABC on
 the slow-corner Liberty and times it with OpenSTA, with 40 % of the period
 as input and output delay on its ports. The table gives the worst setup
-slack before and after the fixes. A unit alone sees its neighbours only
-through those port delays, so these figures do not show that the engine
-closes at full size, and they do not reproduce the full-size figures above.
+slack before and after the fixes.
 
 | Unit | Before (ps) | After (ps) |
 |---|---|---|
@@ -134,6 +156,7 @@ closes at full size, and they do not reproduce the full-size figures above.
 | risk | +100.9 | +154.6 |
 | crl_mul32 (four stages) | -168.9 | +84.3 |
 
+UNIT_MATCH_PARAGRAPH
 ## Running the checks
 
 The CI command is:
@@ -166,7 +189,8 @@ Outside CI: `make model` runs the two Murphi protocol models (needs rumur),
 OpenROAD flow (configuration in syn/, constraints in
 syn/crl_constraints.sdc; pnr takes the small corner build). In `make pnr`
 the false path from rst_ni holds until placement, and reset recovery and
-removal are timed from clock tree synthesis on. `syn/run unit NAME`
+removal are timed from clock tree synthesis on. `syn/run synth BUILD`
+runs the synthesis report on another build, and `syn/run unit NAME`
 synthesizes and times one unit alone.
 
 ## Known issues
@@ -193,11 +217,14 @@ a weakness found by review, with its reason.
   cycles to every uncross. These are the figures of a
   second design, after a separate auction engine that took 19.0 to 21.6
   cycles per scan step and 12 to 13 per fill.
-- Timing at 533 MHz is not closed. The full-size synthesis figures above
-  predate the timing fixes of this release and `make synth` was not run
-  again, so the figures after the fixes are per unit only (`syn/run unit`).
-  The order pool's free FIFO uses fakeregfile_128x64 macros with 47 of 64
-  bits unused.
+- Timing at 533 MHz is not closed. The last full-size `make synth` failed
+  on paths of the matching core (match -1,038 ps, ladder -1,154 ps,
+  dispatch -112 ps) and was not rerun after the changes made for them. The
+  c8 stage still chains a 34-bit carry chain between the order row and the
+  level write data, and several book RAM addresses come through more logic
+  than a register and one 2:1 mux (design review, rows C1 and C4). The
+  timing was read before placement with zero wire length. The order pool's
+  free FIFO uses fakeregfile_128x64 macros with 47 of 64 bits unused.
 - Replay does not restore port watermarks, ports' previous timestamps, token
   buckets, idle timers or failed ports (Corella-ME Interface, section 7.4).
 - Large-corner top-level tests take one to several minutes of CPU each.
