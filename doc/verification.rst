@@ -412,8 +412,8 @@ logic, and every unit is listed in ``ci_units.txt``. The status of each row
 is that of its last ``scripts/mutants run``, and the results below are all
 that was run.
 
-* 24 rows are killed, m009 and m022 are proved equivalent, m006 and m007
-  are waived survivors, and m037 and m038 have lost their lines.
+* 27 rows are killed, m022 is proved equivalent, and m006 and m007 are
+  waived survivors.
 * m022 (order pool, ``book_random``) ties the request of the next-link RAM
   high, so the RAM reads on every cycle without a write. The matching core
   requests every link write and takes link read data only two cycles after
@@ -426,18 +426,14 @@ that was run.
   view of the RAM wrapper is left out of the proof for its run time of
   about 15 minutes, and passed once at 512 orders outside it.
   ``notes.txt`` gives the argument and the two runs in which the same
-  setup fails. The order pool rejoined CI after ``scripts/mutants run
-  --ids m022 m023`` recorded m022 as equivalent and m023 as killed.
-* m037 and m038 (match) were marked ``line gone`` by ``scripts/mutants run
-  --ids m037 m038``, because ``crl_match_auction.sv`` is gone and
-  ``crl_match.sv`` no longer holds ``top_read = 1'b0;``. They wait for
-  ``scripts/mutants prune`` and a draw in their place.
+  setup fails.
+* m009 and m010 (the old uncross evaluator), m037 (the old auction engine)
+  and m038 (a line of the matching core before its split) lost their lines
+  and were pruned, with the proof file of m009. m039 to m042 were drawn in
+  their place over the split matching core and the auction unit, and
+  ``scripts/mutants run --ids m039 m040 m041 m042`` killed all four.
 * m011, m014, m016, m017 and m025 lost their lines earlier and were
   removed.
-* ``scripts/mutants ci --jobs 3`` on the working tree passed 28 of the 30
-  rows and failed m037 and m038 on their lost lines. Every baseline test
-  passed. The run took about 12 minutes of wall time on the shared machine.
-  The proof of m022 alone took 208 s in the run that recorded it.
 
 8 Coverage
 ==========
