@@ -156,7 +156,12 @@ slack before and after the fixes.
 | risk | +100.9 | +154.6 |
 | crl_mul32 (four stages) | -168.9 | +84.3 |
 
-UNIT_MATCH_PARAGRAPH
+`syn/run unit match` on the final matching core (Yosys and ABC with the
+flow's adder map, OpenSTA at the slow corner, 40 % of the period as port
+delay) gives +83 ps between registers inside the core, -523 ps from the
+order read data (an input with 750 ps of delay, so about 1.6 ns of logic
+follows it) and -488 ps to `issue_ready_o`, the handshake into the
+dispatcher. It ended with `FAIL crl_match worst setup slack -522.8 ps`.
 ## Running the checks
 
 The CI command is:
