@@ -587,8 +587,9 @@ because ``formal`` runs beside the others and the longest path through
 longest run (88 s). On 2 cores CI is estimated at 35 to 40 minutes, which
 is over the half hour.
 
-A later clean-clone run of ``.ci/run`` with an empty ``HOME`` on 8 cores
-took 16 minutes 51 seconds and 98 CPU-minutes
-(``make test`` 533 s, ``formal`` 333 s, ``mutants-ci`` 286 s, ``elab``
-128 s, ``lint`` 64 s) and ended with ``416 passed, 0 failed``. The figures
-above were not taken again per target.
+The last clean-clone run of ``.ci/run`` with an empty ``HOME`` on 8 cores
+took 24 minutes 7 seconds and 135 CPU-minutes (``make test`` 862 s,
+``formal`` 766 s, ``mutants-ci`` 342 s, ``elab`` 182 s, ``lint`` 61 s),
+while a single-unit synthesis ran beside it for part of the time, and
+ended with ``437 passed, 0 failed``. The figures above were not taken
+again per target.

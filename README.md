@@ -184,9 +184,10 @@ a survivor, a baseline failure, a build error or a time-out fails. The
 mutants are deliberate test bugs applied to copies of the source
 (dv/mutants/crl_mutants.tsv). `.ci/run` installs what is missing (ccache
 included), runs the five targets and closes with one line that adds up their
-counts. A clean-clone run of `.ci/run` with an empty HOME took 16 minutes
-51 seconds on an 8-core machine (98 CPU-minutes) and ended with
-`416 passed, 0 failed`.
+counts. A clean-clone run of `.ci/run` with an empty HOME took 24 minutes
+7 seconds on an 8-core machine (135 CPU-minutes), while a single-unit
+synthesis ran beside it for part of the time, and ended with
+`437 passed, 0 failed`.
 
 Outside CI: `make model` runs the two Murphi protocol models (needs rumur),
 `make mutants` runs and records every row of the mutant table,
@@ -237,7 +238,7 @@ a weakness found by review, with its reason.
   under two rules of the matching core: every link write raises the request,
   and link read data is used exactly two cycles after its read. The two
   rules are asserted in simulation (book_link_rules) but not proved.
-- CI takes 98 CPU-minutes, so it is estimated at about 50 minutes on a
+- CI takes 135 CPU-minutes, so it is estimated at about 70 minutes on a
   2-core machine, past the half hour (not measured on such a machine).
 - `make coverage` is not part of CI, and no test-plan cover points exist yet.
 - Two proofs are bounded: release order at depth 16 and the reorder buffer
