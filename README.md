@@ -92,7 +92,7 @@ the small corner, the default build and the large corner.
 | Session mass cancel of one instrument in a full book | 4 cycles per order | 4.00 (three builds) | top_mass_cancel_one_inst_rate, _default, _large |
 | Instrument mass cancel | 4 cycles per order | 4.00 (three builds) | top_mass_cancel_inst_rate, _default, _large |
 | Instrument mass cancel over lone icebergs | 4 cycles per order | 4.00 (small, default) | top_mass_cancel_icebergs_rate, _default |
-| Auction scan step | 4 cycles per step (op slot rate) | 12.00 (three builds), missed | top_auction_rate_check, _default, _large (known failing) |
+| Auction scan step | 4 cycles per step, the op slot rate (the requirements give no auction figure) | 12.00 (three builds), missed | top_auction_rate_check, _default, _large (known failing) |
 | Uncross fill | 4 cycles per fill | 4.35 (small), 4.17 (default, large), missed | top_auction_rate_check, _default, _large (known failing) |
 | Sequencer release at 17 and 33 inputs | 4 cycles per release | 2.83 and 2.93 | seq_release_rate_17, seq_release_rate_33 |
 | Ingress session stage | 2 cycles per message | 2.00 | ingress_rate |
