@@ -584,6 +584,51 @@ module tb_crl_control;
     end
   endtask
 
+  // Every write lands in its own register, and writes to other registers,
+  // refused writes and clear-on-one writes leave it alone
+  task automatic check_isolation();
+    string       names[$];
+    logic [31:0] expected[string];
+    for (int index = 0; index < crl_reg_count(); index++) begin
+      string name;
+      name = crl_reg_name(index);
+      if (crl_reg_access(name) == AccessRw && crl_reg_writable(name) != 0) begin
+        names.push_back(name);
+        expected[name] = crl_reg_reset(name);
+      end
+    end
+
+    repeat (4 * names.size()) begin
+      string       name;
+      logic [31:0] value;
+      name  = names[$urandom_range(0, names.size() - 1)];
+      value = $urandom & crl_reg_writable(name);
+      if (name == "SKEW") value = $urandom_range(0, 10000);
+      apb_write(reg_address(name), value);
+      if (Cfg.EnAuction || name != "INDICATIVE") expected[name] = value;
+      check_registers(names, expected, {"after a write to ", name});
+
+      apb_write(reg_address("ID"), $urandom, 1'b1);
+      apb_write(reg_address("IRQ_STATUS"), $urandom);
+      apb_write(reg_address("PORT_FAILED"), $urandom);
+      check_registers(names, expected, "after writes to ID, IRQ_STATUS and PORT_FAILED");
+    end
+  endtask
+
+  task automatic check_registers(string names[$], logic [31:0] expected[string], string when);
+    foreach (names[index]) begin
+      string what;
+      what = {names[index], " ", when};
+      check_read(reg_address(names[index]), expected[names[index]], what);
+      if (settings_field(names[index]) != 32'hDEAD_BEEF &&
+          settings_field(names[index]) != expected[names[index]]) begin
+        $error("%s: settings field %h, expected %h", what, settings_field(names[index]),
+               expected[names[index]]);
+        errors++;
+      end
+    end
+  endtask
+
   // ----------------------------------------------------------------------------
   // Counters
   // ----------------------------------------------------------------------------
@@ -1086,6 +1131,10 @@ module tb_crl_control;
         check_reset_values();
         finish_init();
         check_access_types();
+      end
+      "control_write_isolation": begin
+        finish_init();
+        check_isolation();
       end
       "control_pslverr": begin
         finish_init();
