@@ -407,13 +407,21 @@ failure.
 7.5 Status
 ----------
 
-The table holds 30 rows over the thirteen units, 15 of them in control
-logic, and every unit is listed in ``ci_units.txt``. The status of each row
-is that of its last ``scripts/mutants run``, and the results below are all
-that was run.
+The table holds 33 rows over the thirteen units, 16 of them in control
+logic, and every unit has at least two rows and is listed in
+``ci_units.txt``. The status of each row is that of its last
+``scripts/mutants run``, and the results below are all that was run.
 
-* 27 rows are killed, m022 is proved equivalent, and m006 and m007 are
-  waived survivors.
+* ``make mutants`` ran every row with three jobs and ended with 29 killed,
+  m022 proved equivalent and three survivors: m006 and m007, which are
+  waived, and m044. m044 was given the new test
+  ``control_write_isolation``, and ``scripts/mutants run --ids m044``
+  killed it. The table now stands at 30 killed, one equivalent and two
+  waived.
+* m043 (instrument), m044 (control) and m045 (auction) were drawn with one
+  draw per unit (seeds 3101, 3102 and 3103), because each of those units
+  had one row. m043 is killed by the ``define`` assertion of
+  ``crl_instrument`` rather than by a check of the testbench.
 * m022 (order pool, ``book_random``) ties the request of the next-link RAM
   high, so the RAM reads on every cycle without a write. The matching core
   requests every link write and takes link read data only two cycles after
@@ -430,10 +438,9 @@ that was run.
 * m009 and m010 (the old uncross evaluator), m037 (the old auction engine)
   and m038 (a line of the matching core before its split) lost their lines
   and were pruned, with the proof file of m009. m039 to m042 were drawn in
-  their place over the split matching core and the auction unit, and
-  ``scripts/mutants run --ids m039 m040 m041 m042`` killed all four.
-* m011, m014, m016, m017 and m025 lost their lines earlier and were
-  removed.
+  their place over the split matching core and the auction unit.
+* m011, m014, m015, m016, m017, m025 and m033 lost their lines earlier and
+  were removed.
 
 8 Coverage
 ==========
