@@ -413,15 +413,26 @@ logic, and every unit has at least two rows and is listed in
 ``scripts/mutants run``, and the results below are all that was run.
 
 * ``make mutants`` ran every row with three jobs and ended with 29 killed,
-  m022 proved equivalent and three survivors: m006 and m007, which are
-  waived, and m044. m044 was given the new test
-  ``control_write_isolation``, and ``scripts/mutants run --ids m044``
-  killed it. The table now stands at 30 killed, one equivalent and two
-  waived.
+  m022 proved equivalent and three survivors: m006 and m007, which were
+  waived, and m044. m044 was given the new test ``control_write_isolation``,
+  and ``scripts/mutants run --ids m044`` killed it. m006 was given an
+  equivalence proof, its waiver was dropped, and ``scripts/mutants run
+  --ids m006`` recorded it as equivalent. The table now stands at 30
+  killed, two equivalent and one waived (m007).
 * m043 (instrument), m044 (control) and m045 (auction) were drawn with one
   draw per unit (seeds 3101, 3102 and 3103), because each of those units
   had one row. m043 is killed by the ``define`` assertion of
   ``crl_instrument`` rather than by a check of the testbench.
+* m006 (sequencer, ``seq_random``) resets ``key_rank_lt_q`` to 1. The
+  register loads in every cycle and is read only while both snapshot valid
+  bits are set, which reset clears. ``m006.eqy`` proves the merge node
+  alone equivalent at its ports with a 1-bit entry, keeping the rank
+  compare and the snapshot valid bits in one partition (induction depth
+  2). The same setup fails when the rank compare is changed, or when both
+  designs reset the snapshot valid bits to one.
+* m007 (dispatch, ``dispatch_random``) is the one waived row. Its reason is
+  in ``waivers.txt``, and no equivalence proof was made for it, because the
+  argument rests on the reorder buffer head that the dispatcher receives.
 * m022 (order pool, ``book_random``) ties the request of the next-link RAM
   high, so the RAM reads on every cycle without a write. The matching core
   requests every link write and takes link read data only two cycles after
