@@ -587,8 +587,8 @@ module tb_crl_control;
   // Every write lands in its own register, and writes to other registers,
   // refused writes and clear-on-one writes leave it alone
   task automatic check_isolation();
-    string       names[$];
-    logic [31:0] expected[string];
+    string        names   [$];
+    logic  [31:0] expected[string];
     for (int index = 0; index < crl_reg_count(); index++) begin
       string name;
       name = crl_reg_name(index);
@@ -599,9 +599,9 @@ module tb_crl_control;
     end
 
     repeat (4 * names.size()) begin
-      string       name;
-      logic [31:0] value;
-      name  = names[$urandom_range(0, names.size() - 1)];
+      string        name;
+      logic  [31:0] value;
+      name  = names[$urandom_range(0, names.size()-1)];
       value = $urandom & crl_reg_writable(name);
       if (name == "SKEW") value = $urandom_range(0, 10000);
       apb_write(reg_address(name), value);
@@ -617,13 +617,13 @@ module tb_crl_control;
 
   task automatic check_registers(string names[$], logic [31:0] expected[string], string when);
     foreach (names[index]) begin
-      string what;
-      what = {names[index], " ", when};
+      string        what;
+      logic  [31:0] field;
+      what  = {names[index], " ", when};
+      field = settings_field(names[index]);
       check_read(reg_address(names[index]), expected[names[index]], what);
-      if (settings_field(names[index]) != 32'hDEAD_BEEF &&
-          settings_field(names[index]) != expected[names[index]]) begin
-        $error("%s: settings field %h, expected %h", what, settings_field(names[index]),
-               expected[names[index]]);
+      if (field != 32'hDEAD_BEEF && field != expected[names[index]]) begin
+        $error("%s: settings field %h, expected %h", what, field, expected[names[index]]);
         errors++;
       end
     end
