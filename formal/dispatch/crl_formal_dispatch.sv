@@ -152,6 +152,26 @@ module crl_formal_dispatch #(
   );
 
   // --------------------------------------------------------------------------
+  // Refused offer
+  // --------------------------------------------------------------------------
+
+  logic   held_q;
+  index_t held_index_q;
+  logic   held_resume_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q        <= 1'b0;
+      held_index_q  <= '0;
+      held_resume_q <= 1'b0;
+    end else begin
+      held_q        <= issue_valid & !issue_ready_i;
+      held_index_q  <= issue_index;
+      held_resume_q <= issue.resume;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Properties
   // --------------------------------------------------------------------------
 
@@ -222,11 +242,16 @@ module crl_formal_dispatch #(
     if (rst_ni && handshake && issue.resume) begin
       a_resume_at_head : assert (resume_legal);
     end
+    if (rst_ni && held_q) begin
+      a_offer_held : assert (issue_valid && issue_index == held_index_q &&
+                             issue.resume == held_resume_q);
+    end
   end
 
   always_comb begin
     c_barrier : cover (rst_ni && handshake && issue.msg.barrier);
     c_resume : cover (rst_ni && handshake && issue.resume);
+    c_held_then_taken : cover (rst_ni && handshake && held_q);
   end
 `else
   a_one_per_instrument :
@@ -243,6 +268,10 @@ module crl_formal_dispatch #(
   a_resume_at_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       handshake && issue.resume |-> resume_legal);
+
+  a_offer_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      held_q |-> issue_valid && issue_index == held_index_q && issue.resume == held_resume_q);
 `endif
 
 endmodule

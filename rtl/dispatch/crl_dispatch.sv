@@ -159,22 +159,35 @@ module crl_dispatch #(
 
   logic [1:0] since_accept_q;
   logic       phase_known_q;
+  logic       accept_q;
+  logic       offer_q;
   logic       slot_next;
+
+  // The core's ready comes late through its slot choice, so it only sets
+  // accept_q. The take is seen one cycle later, which is still two cycles
+  // ahead of the pick for the next slot.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accept_q <= 1'b0;
+    end else begin
+      accept_q <= issue_valid_o & issue_ready_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       since_accept_q <= '0;
       phase_known_q  <= 1'b0;
-    end else if (issue_valid_o & issue_ready_i) begin
-      since_accept_q <= 2'd1;
+    end else if (accept_q) begin
+      since_accept_q <= 2'd2;
       phase_known_q  <= 1'b1;
     end else begin
       since_accept_q <= since_accept_q + 2'd1;
     end
   end
 
-  assign slot_next   = ~phase_known_q | (since_accept_q == 2'(SlotCycles - 1));
-  assign output_free = ~issue_valid_o | issue_ready_i;
+  assign slot_next   = ~accept_q & (~phase_known_q | (since_accept_q == 2'(SlotCycles - 1)));
+  assign output_free = ~offer_q | accept_q;
   assign load        = pick_any & output_free & slot_next;
 
   // --------------------------------------------------------------------------
@@ -259,11 +272,11 @@ module crl_dispatch #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      issue_valid_o <= 1'b0;
+      offer_q       <= 1'b0;
       resume_out_q  <= 1'b0;
       issue_index_q <= '0;
     end else if (output_free) begin
-      issue_valid_o <= load;
+      offer_q <= load;
       if (load) begin
         resume_out_q  <= pick_resume;
         issue_index_q <= pick_index;
@@ -271,6 +284,9 @@ module crl_dispatch #(
     end
   end
 
+  // The offer is dropped in the cycle after a take, before the take has
+  // cleared offer_q, so the core can never take one message twice.
+  assign issue_valid_o  = offer_q & ~accept_q;
   assign issue_o.msg    = stored_msg;
   assign issue_o.ctx    = resume_out_q ? stored_ctx : '0;
   assign issue_o.resume = resume_out_q;
@@ -313,6 +329,9 @@ module crl_dispatch #(
   a_resume_at_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       issue_valid_o && issue_o.resume |-> issue_index_q == head_index);
+
+  a_take_seen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept_q |-> !load && !issue_valid_o);
 
   a_one_pick :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(pick));

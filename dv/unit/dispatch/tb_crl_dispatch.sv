@@ -441,8 +441,14 @@ module tb_crl_dispatch #(
   endtask
 
   // Start of each presentation, for the oldest-first check
+  bit taken = 1'b0;
+
   always @(posedge clk) begin
     int index;
+    if (rst_n && taken && issue_valid) begin
+      fail($sformatf("issue still offered in the cycle after a take, gseq %0d", issue.msg.gseq));
+    end
+    taken = rst_n && issue_valid && issue_ready;
     if (rst_n && issue_valid) begin
       index = int'(issue.msg.gseq) - 1;
       if (index != previous_present && index >= 0 && index < int'(msgs.size())) begin
