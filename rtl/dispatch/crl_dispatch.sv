@@ -209,8 +209,12 @@ module crl_dispatch #(
         same_q[entry]  <= same_q[entry] & ~leaving;
       end
 
-      if (load) begin
-        state_q[pick_index] <= EntryIssued;
+      // Set from the one-hot pick, not through pick_index, to keep the
+      // encoder and a decoder off the path into every entry.
+      for (int entry = 0; entry < Entries; entry++) begin
+        if (load && pick[entry]) begin
+          state_q[entry] <= EntryIssued;
+        end
       end
 
       if (finish_valid_i) begin
