@@ -252,6 +252,26 @@ exactly at its sequence point, and a halt sequenced between two messages on
 one instrument splits them. One message issues per 4-cycle slot at most,
 and insert to issue takes 3 cycles.
 
+The pick is made in the cycle before a slot. The picked message is read from
+the window into the issue register, and its entry counts as issued from that
+cycle on, so its instrument stays busy while the offer waits. The matching
+core raises ``issue_ready`` late in its slot choice, so the dispatcher only
+registers the take and acts on it one cycle later. The table below gives the
+issue timing around a slot that starts in cycle S.
+
+=====  ===============================================================
+Cycle  Dispatcher
+=====  ===============================================================
+S-1    Pick, entry marked issued, message and context RAMs read
+S      Offer valid, the core takes it or refuses it
+S+1    Take registered, offer dropped
+S+3    Next pick
+=====  ===============================================================
+
+An offer that the core refuses stays in the issue register unchanged and is
+offered again in every slot. No other message is picked while it waits, and a
+parked head that becomes resumable in that time resumes after it.
+
 Barriers are every mass cancel and every session, instrument or global
 definition change. A barrier issues only as the reorder buffer head with the
 book pipeline idle, and nothing younger issues until it finishes.
