@@ -440,7 +440,8 @@ module tb_crl_dispatch #(
     end
   endtask
 
-  // Start of each presentation, for the oldest-first check
+  // Offer dropped after a take, and the start of each presentation for the
+  // oldest-first check
   bit taken = 1'b0;
 
   always @(posedge clk) begin
