@@ -178,6 +178,118 @@ module crl_formal_rob_order #(
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Invariants
+  // --------------------------------------------------------------------------
+
+  // These make the ordering properties inductive. The retire register may
+  // hold the last beat of the message at the retire head while the select
+  // head has moved on, so the live messages are counted from the retire
+  // head and the stored ones from the select head.
+  localparam int unsigned PassDepth = 8;
+  localparam int unsigned PassBits = $clog2(PassDepth);
+
+  typedef logic [PassBits-1:0] pass_index_t;
+
+  function automatic int unsigned distance(index_t from, index_t to);
+    return (to >= from) ? 32'(to - from) : 32'(to) + Entries - 32'(from);
+  endfunction
+
+  // Last flag a result of the given ordinal must carry
+  function automatic logic last_of(index_t index, int unsigned ordinal);
+    return !open_q[index] && ordinal + 1 == 32'(produced_q[index]);
+  endfunction
+
+  index_t                      retire_head;
+  index_t                      select_head;
+  int unsigned                 busy;
+  int unsigned                 stored;
+  logic                        moved;
+  ordinal_t                    pass_base;
+  logic                        window_ok;
+  logic                        streams_ok;
+  logic                        retire_ok;
+  logic        [  Entries-1:0] entry_ok;
+  logic                        head_ok;
+  logic        [PassDepth-1:0] pass_ok;
+
+  assign retire_head = index_t'(u_rob.retire_head_q);
+  assign select_head = u_rob.select_head_q;
+  assign moved       = (select_head != retire_head);
+  assign busy        = 32'(credits_q) - 32'(u_rob.retire_msg_q);
+  assign stored      = busy - 32'(moved);
+  assign pass_base   = (item_ordinal_q > ordinal_t'(u_rob.stored_count_q[select_head])) ?
+                       item_ordinal_q : ordinal_t'(u_rob.stored_count_q[select_head]);
+
+  always_comb begin
+    // Counters and heads
+    window_ok = 32'(credits_q) <= Entries &&
+                32'(credits_q) >= 32'(u_rob.retire_msg_q) &&
+                distance(retire_head, tail_q) == busy % Entries &&
+                moved == (retire_valid && retire.last) &&
+                (!moved || (busy >= 1 && select_head == index_t'(retire_head + 1'b1))) &&
+                tag_q == item_tag_q + tag_t'(stored) &&
+                32'(u_rob.pass_count) <= PassDepth &&
+                u_rob.u_pass.write_pointer_q ==
+                pass_index_t'(u_rob.u_pass.read_pointer_q + u_rob.pass_count);
+
+    // The journal copy leads the retire register by the beat it holds
+    if (retire_valid) begin
+      streams_ok = retire.last ?
+          (item_tag_q == retire_tag_q + 1'b1 && item_ordinal_q == '0) :
+          (item_tag_q == retire_tag_q && item_ordinal_q == retire_ordinal_q + 1'b1);
+    end else begin
+      streams_ok = (item_tag_q == retire_tag_q && item_ordinal_q == retire_ordinal_q);
+    end
+    retire_ok = !retire_valid ||
+                (retire_expected && retire.last == last_of(retire_head, 32'(retire_ordinal_q)));
+
+    // Every entry in the window holds its tag and its stored results
+    for (int unsigned index = 0; index < Entries; index++) begin
+      logic live;
+      logic head;
+      live = distance(select_head, index_t'(index)) < stored;
+      head = live && index_t'(index) == select_head;
+      entry_ok[index] = (u_rob.entry_valid_q[index] == live) &&
+                        (!open_q[index] || live) &&
+                        (!open_q[index] || produced_q[index] != '1) &&
+                        (open_q[index] || !live || produced_q[index] != '0) &&
+                        32'(u_rob.stored_count_q[index]) <= StoredResults &&
+                        (!live || tag_t'(u_rob.gseq_q[index]) ==
+                         item_tag_q + tag_t'(distance(select_head, index_t'(index)))) &&
+                        (!live || head || (32'(produced_q[index]) <= StoredResults &&
+                          32'(u_rob.stored_count_q[index]) == 32'(produced_q[index]))) &&
+                        (!head || 32'(u_rob.stored_count_q[index]) <= 32'(produced_q[index]));
+      for (int unsigned slot = 0; slot < StoredResults; slot++) begin
+        if (live && slot < 32'(u_rob.stored_count_q[index])) begin
+          entry_ok[index] &= ordinal_t'(u_rob.stored_q[index][slot].quantity) == ordinal_t'(slot) &&
+                             u_rob.stored_q[index][slot].flags.last == last_of(index_t'(index), slot);
+        end
+      end
+    end
+
+    // The head's progress and the results waiting in the pass-through queue
+    if (stored == 0) begin
+      head_ok = u_rob.pass_count == '0 && u_rob.drained_q == '0 && !u_rob.started_q &&
+                item_ordinal_q == '0;
+    end else begin
+      head_ok = item_ordinal_q <= produced_q[select_head] &&
+                32'(u_rob.drained_q) ==
+                ((32'(item_ordinal_q) < 32'(u_rob.stored_count_q[select_head])) ?
+                 32'(item_ordinal_q) : 32'(u_rob.stored_count_q[select_head])) &&
+                u_rob.started_q == (item_ordinal_q != '0) &&
+                32'(u_rob.pass_count) == 32'(produced_q[select_head]) - 32'(pass_base);
+    end
+    for (int unsigned place = 0; place < PassDepth; place++) begin
+      crl_result_t waiting;
+      waiting = u_rob.u_pass.gen_flops.storage_q[
+          pass_index_t'(u_rob.u_pass.read_pointer_q + pass_index_t'(place))];
+      pass_ok[place] = stored == 0 || place >= 32'(u_rob.pass_count) ||
+                       (ordinal_t'(waiting.quantity) == pass_base + ordinal_t'(place) &&
+                        waiting.flags.last == last_of(select_head, 32'(pass_base) + place));
+    end
+  end
+
 `ifdef FORMAL
   // Every trace starts in reset
   logic started_q = 1'b0;
@@ -202,10 +314,28 @@ module crl_formal_rob_order #(
   end
 
   always_comb begin
+    if (rst_ni) begin
+      a_window : assert (window_ok);
+      a_streams : assert (streams_ok);
+      a_retire_register : assert (retire_ok);
+      a_entries : assert (&entry_ok);
+      a_head : assert (head_ok);
+      a_pass : assert (&pass_ok);
+    end
+  end
+
+  always_comb begin
     c_two_messages : cover (rst_ni && retire_taken && retire.last && retire_tag_q == 8'd1);
     c_long_message : cover (rst_ni && retire_taken && retire_ordinal_q == 3'd3);
   end
 `else
+  a_window : assert property (@(posedge clk_i) disable iff (!rst_ni) window_ok);
+  a_streams : assert property (@(posedge clk_i) disable iff (!rst_ni) streams_ok);
+  a_retire_register : assert property (@(posedge clk_i) disable iff (!rst_ni) retire_ok);
+  a_entries : assert property (@(posedge clk_i) disable iff (!rst_ni) &entry_ok);
+  a_head : assert property (@(posedge clk_i) disable iff (!rst_ni) head_ok);
+  a_pass : assert property (@(posedge clk_i) disable iff (!rst_ni) &pass_ok);
+
   a_retire_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) retire_taken |-> retire_expected);
 

@@ -4,17 +4,18 @@
 # ============================================================================
 
 [tasks]
-bmc
+prove
 cover
 
+# The invariants of the wrapper make the properties inductive at length 2
 [options]
-bmc: mode bmc
-bmc: depth 12
+prove: mode prove
+prove: depth 2
 cover: mode cover
 cover: depth 12
 
 [engines]
-bmc: abc bmc3
+prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
