@@ -329,12 +329,18 @@ module crl_formal_rob_order #(
     c_long_message : cover (rst_ni && retire_taken && retire_ordinal_q == 3'd3);
   end
 `else
-  a_window : assert property (@(posedge clk_i) disable iff (!rst_ni) window_ok);
-  a_streams : assert property (@(posedge clk_i) disable iff (!rst_ni) streams_ok);
-  a_retire_register : assert property (@(posedge clk_i) disable iff (!rst_ni) retire_ok);
-  a_entries : assert property (@(posedge clk_i) disable iff (!rst_ni) &entry_ok);
-  a_head : assert property (@(posedge clk_i) disable iff (!rst_ni) head_ok);
-  a_pass : assert property (@(posedge clk_i) disable iff (!rst_ni) &pass_ok);
+  a_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) window_ok);
+  a_streams :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) streams_ok);
+  a_retire_register :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retire_ok);
+  a_entries :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &entry_ok);
+  a_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_ok);
+  a_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &pass_ok);
 
   a_retire_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) retire_taken |-> retire_expected);
