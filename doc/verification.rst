@@ -104,31 +104,80 @@ because it was unbound or on a failed port, are not checked.
 3 Formal Properties
 ===================
 
-Four properties are proved with SymbiYosys at small sizes (2 ports, 2
-instruments, 4 messages in flight, and 4 order slots for the free list).
-Each proof folder holds a wrapper of immediate assertions over registered
-state and a ``.sby`` file with a proof task and a cover task. ``make formal``
-(``formal/run``) runs every folder side by side, in CI. The same
-properties are written as concurrent assertions and run in Verilator by the
-tests of ``dv/tests/signoff.list`` and by ``dispatch_proof_properties``.
+Five properties are proved with SymbiYosys at small sizes: 2 ports, 2
+instruments and 4 messages in flight, with 4 order slots for the free list
+and 16 for the link port. Each proof folder holds a wrapper of immediate
+assertions over registered state and a ``.sby`` file with a proof task and a
+cover task. ``make formal`` (``formal/run``) runs every folder side by side,
+in CI. ``FORMAL_JOBS`` limits how many run at once and ``FORMAL_TIMEOUT``
+sets the time limit of each (3,600 s). A proof that fails, times out or
+ends undecided fails the target. The same assertions, invariants included,
+are written as concurrent assertions and run in Verilator by the tests of
+``dv/tests/signoff.list`` and by ``dispatch_proof_properties``.
 
-===  =========================================  =====================  ==================  =======================  ===========================
-No.  Property                                   Unit                   Folder              Proof                    Simulation test
-===  =========================================  =====================  ==================  =======================  ===========================
-1    The sequencer releases in (timestamp,      ``crl_sequencer``      ``release_order``   bounded, depth 16        formal_release_order
+The proofs and their lengths are listed below. PDR proves a property for
+every reachable state and has no depth. A proof by k-induction of length k
+checks every trace of k cycles from reset and shows that k cycles on which
+every assertion holds are always followed by one on which they hold again.
+
+===  =========================================  =====================  ==================  ===========================  ===========================
+No.  Property                                   Unit                   Folder              Proof                        Simulation test
+===  =========================================  =====================  ==================  ===========================  ===========================
+1    The sequencer releases in (timestamp,      ``crl_sequencer``      ``release_order``   bounded, depth 16            formal_release_order
      rank) order
-2    The free list never holds a slot twice     ``crl_order_pool``     ``free_list``       unbounded (PDR)          formal_free_list
-3    The scoreboard never has two messages      ``crl_dispatch``       ``scoreboard``      unbounded (PDR)          formal_scoreboard
+2    The free list never holds a slot twice     ``crl_order_pool``     ``free_list``       unbounded, PDR               formal_free_list
+3    The scoreboard never has two messages      ``crl_dispatch``       ``scoreboard``      unbounded, PDR               formal_scoreboard
      issued or parked on one instrument
-4    The reorder buffer loses and duplicates    ``crl_journal``        ``rob_order``       bounded, depth 12        formal_rob_order
-     nothing
-===  =========================================  =====================  ==================  =======================  ===========================
+4    The reorder buffer loses and duplicates    ``crl_journal``        ``rob_order``       unbounded, k-induction of    formal_rob_order
+     nothing                                                                               length 2
+5    The next-link port of the order pool       ``crl_order_pool``     ``link_port``       unbounded, PDR               formal_link_port
+     returns the word last written to a slot
+     two cycles after its read, and holds it
+     until the next read's word is due
+===  =========================================  =====================  ==================  ===========================  ===========================
+
+The cover tasks reach their cover points within 16 cycles (release order),
+12 (free list and reorder buffer), 16 (scoreboard), 40 (link port) and 24
+(dispatcher).
+
+A property is rarely inductive alone, so the wrappers of the two proofs by
+k-induction add invariants, which are proved with the property. The
+reorder buffer wrapper ties every live entry to its tag, its stored results
+and its state in the stand-in of the matching core, describes the results
+waiting in the pass-through queue by their ordinals, and relates the
+retire register to the journal copy.
+
+The release order proof is bounded. Its wrapper asserts invariants of the
+same kind over every place that holds or will hold an entry (the queued
+rows of each port, the floor below which a port will never queue again,
+and the buffer of every merge node): each node's buffer and bound lie at
+or below every element under the node, queued stamps rise by age, the
+registered compare halves agree with the stamps they stand for, and the
+released key lies at or below every element. They hold in the bounded
+proof and in the twin, but a proof by k-induction over them was stopped
+without a result after 5 to 20 minutes per try, with Yices, Bitwuzla and
+Boolector at lengths 1 to 4, and so was PDR on the sequencer and on one
+port queue alone. The solvers do not close the chains of 64-bit compares
+between the stamps of the queues, the nodes and the floors. Depth 16 is
+not complete. A port takes an entry at most every other cycle through its
+compare stage, so no port queue of eight entries fills within 16 cycles of
+reset, and states with full queues or more than a few releases are not
+reached. The twin has the queue of port 0 full in 8,244 and 8,481 of its 20,000
+cycles on its two seeds, with every invariant asserted, which is evidence
+and not proof.
+
+The release order wrapper holds time and port stamps below
+C000_0000_0000_0000 (hex), because an induction starts from arbitrary
+states and a sum there would wrap. A nanosecond count does not reach that
+value in service.
+
+The link port proof reads only the ports of ``crl_order_pool`` and holds
+every input of the pool other than the next-link port idle. It covers the
+behavioral arrays, and the macro view of the RAM wrapper is not in it.
 
 A fifth folder (``dispatch``) proves on the dispatcher's own ports that
 issue is in order, one per instrument, that barriers issue alone and that a
-resume happens only at the head. The last run of ``make formal`` passed all
-five folders, covers included. The two bounded proofs say nothing beyond
-their depth.
+resume happens only at the head. FORMAL_RUN
 
 4 Protocol Models
 =================

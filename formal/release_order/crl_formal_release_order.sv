@@ -128,11 +128,26 @@ module crl_formal_release_order #(
   // --------------------------------------------------------------------------
 
   // Releases must leave in (effective timestamp, rank) order, where the rank
-  // rotates with the timestamp
+  // rotates with the timestamp. The ranks are tabled at elaboration, so the
+  // proof sees no modulo of signals.
+  localparam int unsigned StampCodes = 1 << PortW;
+
+  typedef logic [NumInputs-1:0][StampCodes-1:0][PortW-1:0] rank_table_t;
+
+  function automatic rank_table_t build_rank_table();
+    rank_table_t table_value;
+    for (int unsigned port = 0; port < NumInputs; port++) begin
+      for (int unsigned code = 0; code < StampCodes; code++) begin
+        table_value[port][code] = PortW'((port + NumInputs - code % NumInputs) % NumInputs);
+      end
+    end
+    return table_value;
+  endfunction
+
+  localparam rank_table_t RankTable = build_rank_table();
+
   function automatic logic [PortW-1:0] rank_of(logic [63:0] stamp, logic [PortW-1:0] port);
-    int unsigned base;
-    base = 32'(stamp[PortW-1:0]) % NumInputs;
-    return PortW'((32'(port) + NumInputs - base) % NumInputs);
+    return (32'(port) < NumInputs) ? RankTable[port][stamp[PortW-1:0]] : '0;
   endfunction
 
   crl_seq_flags_t             release_flags;
@@ -162,6 +177,294 @@ module crl_formal_release_order #(
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Invariants
+  // --------------------------------------------------------------------------
+
+  // These give the reason the release order holds. Every place that holds
+  // or will hold an entry is an element: the queued rows of each port, the
+  // floor below which a port will never queue again, and the buffer of
+  // every merge node. Each node's buffer and bound must lie at or below
+  // every element under it, and the released key below every element. Only
+  // the simulation run asserts them, because they slow the bounded proof
+  // several times over and k-induction over them did not finish.
+  localparam int unsigned QueueDepth = 8;
+  localparam int unsigned QueueBits = $clog2(QueueDepth);
+  localparam int unsigned NumNodes = NumInputs - 1;
+  localparam int unsigned PortElements = QueueDepth + 1;
+  localparam int unsigned NumElements = NumInputs * PortElements + NumNodes;
+
+  typedef logic [QueueBits-1:0] queue_index_t;
+  typedef logic [NumElements-1:0] element_mask_t;
+
+  function automatic logic [2:0] halves(logic [63:0] stamp_a, logic [63:0] stamp_b);
+    return {
+      stamp_a[63:32] < stamp_b[63:32],
+      stamp_a[63:32] == stamp_b[63:32],
+      stamp_a[31:0] < stamp_b[31:0]
+    };
+  endfunction
+
+  // Registered halves agree with the compare they stand for. They leave
+  // reset as zero, which is right for the equal stamps of reset.
+  function automatic logic halves_agree(logic high_lt, logic high_eq, logic low_lt,
+                                        logic [63:0] stamp_a, logic [63:0] stamp_b);
+    return (stamp_a == stamp_b) || ((high_lt | high_eq & low_lt) == (stamp_a < stamp_b));
+  endfunction
+
+  function automatic logic key_le(logic [63:0] stamp_a, logic [PortW-1:0] rank_a,
+                                  logic [63:0] stamp_b, logic [PortW-1:0] rank_b);
+    return (stamp_a < stamp_b) || (stamp_a == stamp_b && rank_a <= rank_b);
+  endfunction
+
+  // Heap slot of an element; node k has children 2k+1 and 2k+2
+  function automatic int unsigned slot_of(int unsigned element);
+    return (element < NumInputs * PortElements) ? NumNodes + element / PortElements :
+                                                  element - NumInputs * PortElements;
+  endfunction
+
+  // Elements at a slot or anywhere under it
+  function automatic element_mask_t subtree(int unsigned top);
+    element_mask_t mask;
+    mask = '0;
+    for (int unsigned element = 0; element < NumElements; element++) begin
+      int unsigned slot;
+      slot = slot_of(element);
+      while (slot > top) slot = (slot - 1) / 2;
+      mask[element] = (slot == top);
+    end
+    return mask;
+  endfunction
+
+  logic [NumElements-1:0]            element_valid;
+  logic [NumElements-1:0][     63:0] element_stamp;
+  logic [NumElements-1:0][PortW-1:0] element_rank;
+  logic [  NumInputs-1:0]            port_ok;
+  logic [   NumNodes-1:0]            node_ok;
+  logic                              release_ok;
+  logic                              idle_ok;
+
+  for (genvar port = 0; port < NumInputs; port++) begin : gen_port_elements
+    localparam int unsigned First = port * PortElements;
+
+    logic         [63:0] floor;
+    logic         [63:0] latest;
+    queue_index_t        read_pointer;
+    int unsigned         count;
+
+    assign floor        = u_sequencer.gen_port[port].u_port.floor_o;
+    assign latest       = u_sequencer.gen_port[port].u_port.latest_q;
+    assign read_pointer = u_sequencer.gen_port[port].u_port.u_queue.read_pointer_q;
+    assign count        = 32'(u_sequencer.gen_port[port].u_port.u_queue.count_o);
+
+    // Queue entries are taken by their storage row, so no read mux is built
+    for (genvar row = 0; row < QueueDepth; row++) begin : gen_row
+      assign element_valid[First+row] =
+          32'(queue_index_t'(queue_index_t'(row) - read_pointer)) < count;
+      assign element_stamp[First+row] =
+          u_sequencer.gen_port[port].u_port.u_queue.gen_flops.storage_q[row].frame.timestamp;
+      assign element_rank[First+row] =
+          u_sequencer.gen_port[port].u_port.u_queue.gen_flops.storage_q[row].rank;
+    end
+
+    assign element_valid[First+QueueDepth] = 1'b1;
+    assign element_stamp[First+QueueDepth] = floor;
+    assign element_rank[First+QueueDepth]  = rank_of(floor, PortW'(port));
+
+    logic [63:0] last_floor_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        last_floor_q <= '0;
+      end else begin
+        last_floor_q <= floor;
+      end
+    end
+
+    // Queued stamps rise towards the latest one, each with the rank of its
+    // port, and the bound trails the floor, which never falls
+    always_comb begin
+      port_ok[port] =
+          count <= QueueDepth &&
+          last_floor_q <= floor &&
+          u_sequencer.gen_port[port].u_port.u_queue.write_pointer_q ==
+          queue_index_t'(read_pointer + queue_index_t'(count)) &&
+          latest <= floor &&
+          u_sequencer.gen_port[port].u_port.mark_latest_q <= latest &&
+          u_sequencer.gen_port[port].u_port.mark_idle_q <=
+          u_sequencer.gen_port[port].u_port.idle_bound_i &&
+          halves_agree(
+        u_sequencer.gen_port[port].u_port.mark_hi_lt_q,
+        u_sequencer.gen_port[port].u_port.mark_hi_eq_q,
+        u_sequencer.gen_port[port].u_port.mark_lo_lt_q,
+        u_sequencer.gen_port[port].u_port.mark_latest_q,
+        u_sequencer.gen_port[port].u_port.mark_idle_q
+      ) && (u_sequencer.gen_port[port].u_port.bound_o <= u_sequencer.gen_port[
+            port].u_port.mark_latest_q || u_sequencer.gen_port[port].u_port.bound_o <=
+            u_sequencer.gen_port[port].u_port.mark_idle_q) &&
+          u_sequencer.gen_port[port].u_port.bound_o <= floor;
+
+      // The late check halves taken in the compare stage still hold
+      if (u_sequencer.gen_port[port].u_port.stage_q == 2'd2) begin
+        port_ok[port] &=
+            u_sequencer.gen_port[port].u_port.idle_q <=
+            u_sequencer.gen_port[port].u_port.idle_bound_i &&
+            {u_sequencer.gen_port[port].u_port.ts_latest_hi_lt_q,
+             u_sequencer.gen_port[port].u_port.ts_latest_hi_eq_q,
+             u_sequencer.gen_port[port].u_port.ts_latest_lo_lt_q} ==
+            halves(
+            u_sequencer.gen_port[port].u_port.entry_q.frame.timestamp, latest
+        ) && {u_sequencer.gen_port[port].u_port.ts_idle_hi_lt_q,
+              u_sequencer.gen_port[port].u_port.ts_idle_hi_eq_q,
+              u_sequencer.gen_port[port].u_port.ts_idle_lo_lt_q} == halves(
+            u_sequencer.gen_port[port].u_port.entry_q.frame.timestamp,
+            u_sequencer.gen_port[port].u_port.idle_q
+        ) && {u_sequencer.gen_port[port].u_port.latest_idle_hi_lt_q,
+              u_sequencer.gen_port[port].u_port.latest_idle_hi_eq_q,
+              u_sequencer.gen_port[port].u_port.latest_idle_lo_lt_q} == halves(
+            latest, u_sequencer.gen_port[port].u_port.idle_q
+        );
+      end
+      for (int unsigned row = 0; row < QueueDepth; row++) begin
+        if (element_valid[First+row]) begin
+          port_ok[port] &= element_stamp[First+row] <= latest && element_rank[First+row] == rank_of(
+              element_stamp[First+row], PortW'(port)
+          );
+          for (int unsigned later = 0; later < QueueDepth; later++) begin
+            if (element_valid[First+later] &&
+                queue_index_t'(queue_index_t'(row) - read_pointer) <
+                queue_index_t'(queue_index_t'(later) - read_pointer)) begin
+              port_ok[port] &= element_stamp[First+row] <= element_stamp[First+later];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar node = 0; node < NumNodes; node++) begin : gen_node_elements
+    localparam int unsigned Element = NumInputs * PortElements + node;
+    localparam element_mask_t LeftBelow = subtree(2 * node + 1);
+    localparam element_mask_t RightBelow = subtree(2 * node + 2);
+    localparam element_mask_t Below = LeftBelow | RightBelow;
+
+    logic             valid;
+    logic [     63:0] stamp;
+    logic [PortW-1:0] rank;
+    logic [     63:0] bound;
+    logic [PortW-1:0] port;
+
+    assign valid = u_sequencer.gen_node[node].u_node.out_valid_o;
+    assign stamp = u_sequencer.gen_node[node].u_node.out_stamp_o;
+    assign rank = u_sequencer.gen_node[node].u_node.out_rank_o;
+    assign bound = u_sequencer.gen_node[node].u_node.out_bound_o;
+    assign port = u_sequencer.gen_node[node].u_node.out_entry_o.port;
+
+    assign element_valid[Element] = valid;
+    assign element_stamp[Element] = stamp;
+    assign element_rank[Element] = rank;
+
+    logic [1:0]                  snap_valid;
+    logic [1:0]                  child_valid;
+    logic [1:0][           63:0] child_stamp;
+    logic [1:0][           63:0] floor_held;
+    logic [1:0]                  under_bound;
+    logic [1:0][NumElements-1:0] child_below;
+
+    assign snap_valid  = u_sequencer.gen_node[node].u_node.snap_valid_q;
+    assign child_valid = u_sequencer.gen_node[node].u_node.child_valid_i;
+    assign child_stamp = u_sequencer.gen_node[node].u_node.child_stamp_i;
+    assign floor_held  = u_sequencer.gen_node[node].u_node.floor_q;
+    assign under_bound = u_sequencer.gen_node[node].u_node.under_bound;
+    assign child_below = {RightBelow, LeftBelow};
+
+    // The buffer holds the smallest key under the node, and the bound
+    // lies at or below every stamp under it. A snapshot taken while the
+    // buffer is empty still describes the heads it saw, each floor held
+    // lies below its side, and a head found under the other side's bound
+    // lies below every stamp on that side.
+    always_comb begin
+      node_ok[node] = !valid || (32'(port) < NumInputs && rank == rank_of(stamp, port));
+      node_ok[node] &= halves_agree(
+          u_sequencer.gen_node[node].u_node.floor_hi_lt_q,
+          u_sequencer.gen_node[node].u_node.floor_hi_eq_q,
+          u_sequencer.gen_node[node].u_node.floor_lo_lt_q,
+          floor_held[0],
+          floor_held[1]
+      );
+      if (!valid) begin
+        node_ok[node] &= (snap_valid & ~child_valid) == '0;
+        if (snap_valid == 2'b11) begin
+          node_ok[node] &= {u_sequencer.gen_node[node].u_node.key_hi_lt_q,
+                            u_sequencer.gen_node[node].u_node.key_hi_eq_q,
+                            u_sequencer.gen_node[node].u_node.key_lo_lt_q} ==
+                           halves(child_stamp[0], child_stamp[1]) && u_sequencer.gen_node[
+              node].u_node.key_lo_eq_q == (child_stamp[0][31:0] == child_stamp[1][31:0]) &&
+              u_sequencer.gen_node[node].u_node.key_rank_lt_q ==
+              (u_sequencer.gen_node[node].u_node.child_rank_i[0] <
+               u_sequencer.gen_node[node].u_node.child_rank_i[1]);
+        end
+      end
+      for (int unsigned side = 0; side < 2; side++) begin
+        for (int unsigned element = 0; element < NumElements; element++) begin
+          if (child_below[side][element] && element_valid[element]) begin
+            node_ok[node] &= floor_held[side] <= element_stamp[element];
+            if (!valid && snap_valid[1-side] && !snap_valid[side] && under_bound[1-side]) begin
+              node_ok[node] &= child_stamp[1-side] < element_stamp[element];
+            end
+          end
+        end
+      end
+      for (int unsigned element = 0; element < NumElements; element++) begin
+        if (Below[element] && element_valid[element]) begin
+          node_ok[node] &= bound <= element_stamp[element];
+          if (valid) begin
+            node_ok[node] &= key_le(stamp, rank, element_stamp[element], element_rank[element]);
+          end
+        end
+      end
+    end
+  end
+
+  // The message in the release register, and the last one taken, lie at or
+  // below everything still inside
+  always_comb begin
+    release_ok = !release_valid || (32'(release_flags.port) < NumInputs);
+    for (int unsigned element = 0; element < NumElements; element++) begin
+      if (element_valid[element]) begin
+        if (release_valid) begin
+          release_ok &=
+              key_le(release_stamp, release_rank, element_stamp[element], element_rank[element]);
+        end
+        if (have_last_q) begin
+          release_ok &= key_le(
+              last_release_stamp_q,
+              last_release_rank_q,
+              element_stamp[element],
+              element_rank[element]
+          );
+        end
+      end
+    end
+    if (release_valid && have_last_q) begin
+      release_ok &= key_le(last_release_stamp_q, last_release_rank_q, release_stamp, release_rank);
+    end
+  end
+
+  // Time and the idle bound only grow
+  always_comb begin
+    idle_ok = u_sequencer.time_history_q[2] <= u_sequencer.time_history_q[1] &&
+              u_sequencer.time_history_q[1] <= u_sequencer.time_history_q[0] &&
+              u_sequencer.time_history_q[0] <= time_q &&
+              (!u_sequencer.idle_phase_q ||
+               (u_sequencer.idle_hi_gt_q ==
+                (u_sequencer.idle_compared_q[63:32] > u_sequencer.idle_bound_q[63:32]) &&
+                u_sequencer.idle_hi_eq_q ==
+                (u_sequencer.idle_compared_q[63:32] == u_sequencer.idle_bound_q[63:32]) &&
+                u_sequencer.idle_lo_gt_q ==
+                (u_sequencer.idle_compared_q[31:0] > u_sequencer.idle_bound_q[31:0])));
+  end
+
 `ifdef FORMAL
   // Every trace starts in reset
   logic started_q = 1'b0;
@@ -187,6 +490,15 @@ module crl_formal_release_order #(
     c_tie : cover (rst_ni && released && have_last_q && release_stamp == last_release_stamp_q);
   end
 `else
+  a_ports :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &port_ok);
+  a_nodes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &node_ok);
+  a_release :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_ok);
+  a_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) idle_ok);
+
   a_release_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) released |-> in_order);
 `endif

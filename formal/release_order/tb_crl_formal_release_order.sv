@@ -13,6 +13,7 @@ module tb_crl_formal_release_order;
   int unsigned seed;
   int unsigned cycle = 0;
   int unsigned events = 0;
+  int unsigned full_cycles = 0;
 
   logic [1:0] time_step;
   logic [2:0] skew;
@@ -59,6 +60,9 @@ module tb_crl_formal_release_order;
     if (rst_n && (u_dut.released && u_dut.release_stamp == u_dut.last_release_stamp_q)) begin
       events <= events + 1;
     end
+    if (rst_n && u_dut.u_sequencer.gen_port[0].u_port.u_queue.count_o == 4'd8) begin
+      full_cycles <= full_cycles + 1;
+    end
     if (cycle > WatchdogCycles) begin
       $fatal(1, "watchdog: no end after %0d cycles", cycle);
     end
@@ -73,7 +77,8 @@ module tb_crl_formal_release_order;
     if (events == 0) begin
       $error("no tied releases in %0d cycles", Cycles);
     end else begin
-      $display("%0d tied releases in %0d cycles", events, Cycles);
+      $display("%0d tied releases and %0d cycles with the port 0 queue full in %0d cycles", events,
+               full_cycles, Cycles);
       $display("TEST PASSED");
     end
     $finish;
