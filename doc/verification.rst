@@ -104,7 +104,7 @@ because it was unbound or on a failed port, are not checked.
 3 Formal Properties
 ===================
 
-Five properties are proved with SymbiYosys at small sizes: 2 ports, 2
+Five properties are checked with SymbiYosys at small sizes: 2 ports, 2
 instruments and 4 messages in flight, with 4 order slots for the free list
 and 16 for the link port. Each proof folder holds a wrapper of immediate
 assertions over registered state and a ``.sby`` file with a proof task and a
@@ -147,35 +147,36 @@ and its state in the stand-in of the matching core, describes the results
 waiting in the pass-through queue by their ordinals, and relates the
 retire register to the journal copy.
 
-The release order proof is bounded. Its wrapper asserts invariants of the
-same kind over every place that holds or will hold an entry (the queued
-rows of each port, the floor below which a port will never queue again,
-and the buffer of every merge node): each node's buffer and bound lie at
-or below every element under the node, queued stamps rise by age, the
-registered compare halves agree with the stamps they stand for, and the
-released key lies at or below every element. They hold in the bounded
-proof and in the twin, but a proof by k-induction over them was stopped
-without a result after 5 to 20 minutes per try, with Yices, Bitwuzla and
-Boolector at lengths 1 to 4, and so was PDR on the sequencer and on one
-port queue alone. The solvers do not close the chains of 64-bit compares
-between the stamps of the queues, the nodes and the floors. Depth 16 is
-not complete. A port takes an entry at most every other cycle through its
-compare stage, so no port queue of eight entries fills within 16 cycles of
-reset, and states with full queues or more than a few releases are not
-reached. The twin has the queue of port 0 full in 8,244 and 8,481 of its 20,000
-cycles on its two seeds, with every invariant asserted, which is evidence
-and not proof.
+The release order proof is bounded. Its wrapper holds invariants of the same
+kind over every place that holds or will hold an entry (the queued rows of
+each port, the floor below which a port will never queue again, and the
+buffer of every merge node): each node's buffer and bound lie at or below
+every element under the node, queued stamps rise by age, the registered
+compare halves agree with the stamps they stand for, and the released key
+lies at or below every element. Only the simulation test asserts them. With
+them the bounded proof reached depth 7 in 100 s and slowed by about four
+times per step, so it checks the release order alone. Proofs by k-induction
+over them were stopped without a result after 3 to 20 minutes per try: over
+the whole sequencer with Yices and Bitwuzla at lengths 1 to 4, at full width
+and with every stamp restricted to 256 values, and over one port queue alone
+with Yices, Bitwuzla and Boolector. PDR on the sequencer without invariants
+and on one port queue did not finish either.
 
-The release order wrapper holds time and port stamps below
-C000_0000_0000_0000 (hex), because an induction starts from arbitrary
-states and a sum there would wrap. A nanosecond count does not reach that
-value in service.
+Depth 16 is not complete. A port takes an entry at most every other cycle
+through its compare stage, so no port queue of eight entries fills within 16
+cycles of reset, and states with full queues or more than a few releases are
+not reached. The simulation test has the queue of port 0 full in 8,244 and
+8,481 of its 20,000 cycles on its two seeds, with every invariant asserted,
+which is evidence and not proof.
 
 The link port proof reads only the ports of ``crl_order_pool`` and holds
 every input of the pool other than the next-link port idle. It covers the
-behavioral arrays, and the macro view of the RAM wrapper is not in it.
+behavioral arrays, and the macro view of the RAM wrapper is not in it. The
+planted fault m022 (section 7.5), which ties the request of the next-link
+RAM high, makes the port read on idle cycles, and ``a_read_held`` then fails
+in the proof and in ``formal_link_port``.
 
-A fifth folder (``dispatch``) proves on the dispatcher's own ports that
+A sixth folder (``dispatch``) proves on the dispatcher's own ports that
 issue is in order, one per instrument, that barriers issue alone and that a
 resume happens only at the head. FORMAL_RUN
 
