@@ -178,7 +178,23 @@ in the proof and in ``formal_link_port``.
 
 A sixth folder (``dispatch``) proves on the dispatcher's own ports that
 issue is in order, one per instrument, that barriers issue alone and that a
-resume happens only at the head. FORMAL_RUN
+resume happens only at the head.
+
+The last run of ``make formal`` with ``FORMAL_JOBS=1`` passed all six
+folders, covers included, in 839 s of wall time on the shared machine while
+other work kept it loaded. The times of each folder in that run are listed
+below. Process time is the CPU time that sby reports for the proof task.
+
+==================  ===============  ====================================
+Folder              Wall time (s)    Process time of the proof task (s)
+==================  ===============  ====================================
+``dispatch``        67               30
+``free_list``       24               11
+``link_port``       9                3
+``release_order``   653              297
+``rob_order``       40               26
+``scoreboard``      45               33
+==================  ===============  ====================================
 
 4 Protocol Models
 =================
