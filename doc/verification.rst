@@ -483,8 +483,9 @@ logic, and every unit has at least two rows and is listed in
   waived, and m044. m044 was given the new test ``control_write_isolation``,
   and ``scripts/mutants run --ids m044`` killed it. m006 was given an
   equivalence proof, its waiver was dropped, and ``scripts/mutants run
-  --ids m006`` recorded it as equivalent. The table now stands at 30
-  killed, two equivalent and one waived (m007).
+  --ids m006`` recorded it as equivalent. m022 was then named against the
+  new test ``formal_link_port`` and killed. The table now stands at 31
+  killed, one equivalent (m006) and one waived (m007).
 * m043 (instrument), m044 (control) and m045 (auction) were drawn with one
   draw per unit (seeds 3101, 3102 and 3103), because each of those units
   had one row. m043 is killed by the ``define`` assertion of
@@ -499,19 +500,15 @@ logic, and every unit has at least two rows and is listed in
 * m007 (dispatch, ``dispatch_random``) is the one waived row. Its reason is
   in ``waivers.txt``, and no equivalence proof was made for it, because the
   argument rests on the reorder buffer head that the dispatcher receives.
-* m022 (order pool, ``book_random``) ties the request of the next-link RAM
-  high, so the RAM reads on every cycle without a write. The matching core
-  requests every link write and takes link read data only two cycles after
-  its own read, so no output of the engine can show the fault.
-  ``m022.eqy`` proves the pool equivalent under those two rules, which the
-  harness ``dv/mutants/crl_m022_client.sv`` applies, at 16 orders on the
-  behavioral arrays. The rules are not proved. They were checked by
-  reading the matching core, and ``dv/unit/book/crl_match_link_check.sv``
-  asserts them in the four ``book_link_rules`` runs, which pass. The macro
-  view of the RAM wrapper is left out of the proof for its run time of
-  about 15 minutes, and passed once at 512 orders outside it.
-  ``notes.txt`` gives the argument and the two runs in which the same
-  setup fails.
+* m022 (order pool) ties the request of the next-link RAM high, so the
+  RAM reads on every cycle without a write and its read data no longer
+  holds between reads. ``formal_link_port`` checks that port of the pool
+  against the read-and-hold behaviour of the RAM wrapper and kills the row
+  (``scripts/mutants run --ids m022``). The matching core takes link read
+  data only two cycles after its own read, so no test of the engine sees
+  the fault. That rule of the core is asserted in the four
+  ``book_link_rules`` runs and is not proved. The earlier eqy proof of
+  equivalence under the core's rules was removed with the new test.
 * m009 and m010 (the old uncross evaluator), m037 (the old auction engine)
   and m038 (a line of the matching core before its split) lost their lines
   and were pruned, with the proof file of m009. m039 to m042 were drawn in
