@@ -201,6 +201,7 @@ class crl_tb_scoreboard;
   int unsigned             last_rank;
   int unsigned             last_port;
   bit                      have_last;
+  bit                      from_mailbox;
   int unsigned             messages;
   int unsigned             matched_reports;
   int unsigned             matched_feed;
@@ -405,9 +406,13 @@ class crl_tb_scoreboard;
     last_rank      = rank;
     last_port      = port;
 
-    // Control port: mailbox frames in order
+    // Control port: mailbox frames in order. An indicative request comes
+    // from the mailbox too, or else from the periodic indicative timer.
+    from_mailbox = 1'b0;
     if (port == cfg.NumPorts) begin
-      if (message.frame.header.msg_type == MsgIndicative) return;
+      if (message.frame.header.msg_type == MsgIndicative &&
+          (admin.size() == 0 || !same_request(message.frame, admin[0])))
+        return;
       if (admin.size() == 0 || !same_request(message.frame, admin[0])) begin
         tb_error($sformatf(
                  "journal: admin input gseq %0d type %0h not the next mailbox frame",
@@ -417,6 +422,7 @@ class crl_tb_scoreboard;
         return;
       end
       void'(admin.pop_front());
+      from_mailbox = 1'b1;
       return;
     end
     if (port >= cfg.NumPorts) begin
@@ -583,8 +589,8 @@ class crl_tb_scoreboard;
       end
     end
 
-    // Control asks for an indicative only where the book has changed
-    if (message.frame.header.msg_type == MsgIndicative) begin
+    // The timer asks for an indicative only where the book has changed
+    if (message.frame.header.msg_type == MsgIndicative && !from_mailbox) begin
       int instrument;
       instrument = int'(message.frame.body[15:0]);
       if (instrument < int'(cfg.NumInstruments) && model.inst_state[instrument] == StateCall &&
