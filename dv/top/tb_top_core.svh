@@ -3,8 +3,6 @@
 // Auction, uncross and mass cancel cases of the core
 // ============================================================================
 
-localparam real ScanStepTarget = 4.0;
-
 typedef struct {
   int session;
   bit side;
@@ -388,9 +386,10 @@ endtask
 
 // One uncross of a book crossed on every tick from 10 up, both sides 5 per
 // level. Gives the scan steps, the cycles from the release of the state
-// change to FeedUncross, and the feed cycles of the uncross executes.
+// change to FeedUncross, and the feed cycles of the uncross executes of
+// each side.
 task timed_uncross(int instrument, int levels, output int steps, output longint span,
-                   ref longint unsigned executes[$]);
+                   ref longint unsigned buy_executes[$], ref longint unsigned sell_executes[$]);
   int              events_before;
   int              summary;
   longint unsigned earlier;
@@ -426,39 +425,72 @@ task timed_uncross(int instrument, int levels, output int steps, output longint 
     steps = count_records(last, ResStep);
   end
   summary = -1;
-  executes.delete();
+  buy_executes.delete();
+  sell_executes.delete();
   for (int i = events_before; i < feed_event_cycle.size(); i++) begin
     if (feed_type_at(i) == int'(FeedUncross) && summary < 0) summary = i;
-    if (uncross_execute_at(i)) executes.push_back(feed_event_cycle[i]);
+    if (!uncross_execute_at(i)) continue;
+    if (scoreboard.feed_log[i-(feed_event_cycle.size()-scoreboard.feed_log.size())][8+FeedBitSide])
+      sell_executes.push_back(feed_event_cycle[i]);
+    else buy_executes.push_back(feed_event_cycle[i]);
   end
   span = (summary < 0) ? -1 : longint'(feed_event_cycle[summary] - released);
 endtask
 
-// The scenario of top_auction_rate with the op slot rate as the target of
-// the scan steps and the uncross fills. The step figure is the slope
-// between a book of half the levels and the full one, because the release
-// to FeedUncross span also holds the latency of the first op, the record op
-// and the formatter, which would count against the steps of a short scan.
+// The scenario of top_auction_rate at two book sizes. The requirements give
+// no auction rate, so the scan step figure is printed only. The step figure
+// is the slope between a book of half the levels and the full one, because
+// the release to FeedUncross span also holds the latency of the first op,
+// the record op and the formatter. Each side of the uncross is a sweep at
+// the uncross price and is held to the sweep rate, measured as the slope
+// between the two uncross volumes, so that the fixed switch from the buy
+// sweep to the sell sweep drops out. The switch is printed on its own.
 task test_auction_rate_check();
   int              levels;
   int              steps         [2];
   longint          span          [2];
-  longint unsigned executes      [$];
+  longint          buy_span      [2];
+  longint          sell_span     [2];
+  longint          switch_cycles [2];
+  int              buy_fills     [2];
+  int              sell_fills    [2];
+  longint unsigned buy_executes  [$];
+  longint unsigned sell_executes [$];
   real             per_step;
-  real             per_fill;
+  real             per_buy_fill;
+  real             per_sell_fill;
   quiet_setup();
   levels = (cfg.NumTicks >= 128) ? 48 : 24;
-  timed_uncross(7, levels / 2, steps[0], span[0], executes);
-  timed_uncross(6, levels, steps[1], span[1], executes);
+  for (int run = 0; run < 2; run++) begin
+    timed_uncross((run == 0) ? 7 : 6, (run == 0) ? levels / 2 : levels, steps[run], span[run],
+                  buy_executes, sell_executes);
+    buy_fills[run]  = buy_executes.size();
+    sell_fills[run] = sell_executes.size();
+    if (buy_fills[run] < 2 || sell_fills[run] < 2) begin
+      tb_error($sformatf(
+               "auction rate check: %0d buy and %0d sell uncross executes with %0d levels",
+               buy_fills[run],
+               sell_fills[run],
+               (run == 0) ? levels / 2 : levels
+               ));
+      return;
+    end
+    buy_span[run]      = longint'(buy_executes[$] - buy_executes[0]);
+    sell_span[run]     = longint'(sell_executes[$] - sell_executes[0]);
+    switch_cycles[run] = longint'(sell_executes[0]) - longint'(buy_executes[$]);
+  end
   if (steps[0] == 0 || steps[1] <= steps[0] || span[0] < 0 || span[1] < 0 ||
-      executes.size() < 2) begin
+      buy_fills[1] <= buy_fills[0] || sell_fills[1] <= sell_fills[0]) begin
     tb_error($sformatf(
-             "auction rate check: %0d and %0d scan steps, spans %0d and %0d, %0d uncross executes",
+             "auction rate check: %0d and %0d scan steps, spans %0d and %0d, buy fills %0d and %0d, sell fills %0d and %0d",
              steps[0],
              steps[1],
              span[0],
              span[1],
-             executes.size()
+             buy_fills[0],
+             buy_fills[1],
+             sell_fills[0],
+             sell_fills[1]
              ));
     return;
   end
@@ -469,19 +501,25 @@ task test_auction_rate_check();
     tb_error($sformatf("auction rate check: %0d scan steps over %0d crossed levels", steps[1],
                        levels));
 
-  per_step = real'(span[1] - span[0]) / real'(steps[1] - steps[0]);
-  per_fill = real'(executes[$] - executes[0]) / real'(executes.size() - 1);
+  per_step      = real'(span[1] - span[0]) / real'(steps[1] - steps[0]);
+  per_buy_fill  = real'(buy_span[1] - buy_span[0]) / real'(buy_fills[1] - buy_fills[0]);
+  per_sell_fill = real'(sell_span[1] - sell_span[0]) / real'(sell_fills[1] - sell_fills[0]);
   $display("MEASURED auction_check_scan_steps %0d and %0d", steps[0], steps[1]);
   $display("MEASURED auction_check_release_to_uncross %0d and %0d", span[0], span[1]);
   $display("MEASURED auction_check_cycles_per_scan_step %0.2f", per_step);
-  $display("MEASURED auction_check_uncross_fills %0d", executes.size());
-  $display("MEASURED auction_check_uncross_cycles_per_fill %0.2f", per_fill);
-  if (per_step > ScanStepTarget + RateTolerance)
-    tb_error($sformatf("auction rate check: %0.2f cycles per scan step, target %0.2f", per_step,
-                       ScanStepTarget));
-  if (per_fill > FillTarget + RateTolerance)
-    tb_error($sformatf("auction rate check: %0.2f cycles per uncross fill, target %0.2f", per_fill,
-                       FillTarget));
+  $display("MEASURED auction_check_uncross_fills buy %0d and %0d, sell %0d and %0d", buy_fills[0],
+           buy_fills[1], sell_fills[0], sell_fills[1]);
+  $display("MEASURED auction_check_uncross_buy_cycles_per_fill %0.2f", per_buy_fill);
+  $display("MEASURED auction_check_uncross_sell_cycles_per_fill %0.2f", per_sell_fill);
+  $display("MEASURED auction_check_uncross_switch %0d and %0d", switch_cycles[0],
+           switch_cycles[1]);
+  if (per_buy_fill > FillTarget + RateTolerance || per_sell_fill > FillTarget + RateTolerance)
+    tb_error($sformatf(
+             "auction rate check: %0.2f and %0.2f cycles per uncross fill on the buy and sell sides, target %0.2f",
+             per_buy_fill,
+             per_sell_fill,
+             FillTarget
+             ));
 endtask
 
 // ----------------------------------------------------------------------------
