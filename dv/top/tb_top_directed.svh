@@ -945,3 +945,461 @@ task test_level_over_2e32();
   if (scoreboard.model.best_tick(instrument, SideBuy) >= 0)
     tb_error("level over 2^32: the uncross left buy orders in the model");
 endtask
+
+// ----------------------------------------------------------------------------
+// Market orders at the band edge
+// ----------------------------------------------------------------------------
+
+// Last journal record of a message against its kind, reason and, unless
+// negative, its quantity
+function void expect_last_record(string what, int gseq, crl_res_kind_e kind, crl_reason_e reason,
+                                 longint quantity = -1);
+  foreach (scoreboard.journal_log[i]) begin
+    crl_jrn_result_t last;
+    if (int'(scoreboard.journal_log[i].gseq) != gseq) continue;
+    if (scoreboard.journal_log[i].results.size() == 0) break;
+    last = scoreboard.journal_log[i].results[$];
+    if (last.tag != (JrnResultTag | 8'(kind)) || last.reason != reason ||
+        (quantity >= 0 && last.quantity != 32'(quantity)))
+      tb_error($sformatf(
+               "%s (gseq %0d): last record %032h, expected kind %0h, reason %0h, quantity %0d",
+               what,
+               gseq,
+               last,
+               kind,
+               reason,
+               quantity
+               ));
+    return;
+  end
+  tb_error($sformatf("%s: gseq %0d not journaled or without records", what, gseq));
+endfunction
+
+// Journal records of a message without its last one, against a worked list
+function void expect_records_but_last(string what, int gseq, crl_jrn_result_t expected[$]);
+  tb_jrn_msg_t entry;
+  if (!journal_entry(gseq, entry) || entry.results.size() == 0) begin
+    tb_error($sformatf("%s: gseq %0d not journaled or without records", what, gseq));
+    return;
+  end
+  if (entry.results[$].tag == (JrnResultTag | 8'(ResFill))) begin
+    expect_records(what, gseq, expected);
+    return;
+  end
+  expected.push_back(entry.results[$]);
+  expect_records(what, gseq, expected);
+endfunction
+
+// Instrument 2 has a band of 4 ticks. The book is built around the
+// reference at mid_tick, and the reference is then moved one tick away from
+// the side to be swept, so that the last level of that side lies one tick
+// past the band edge. Each market order sweeps up to and including the
+// edge, and its remainder is cancelled there.
+task test_market_band_edge();
+  localparam int BandInst = 2;
+  int          edge_tick;
+  int unsigned seq;
+  int          gseq;
+  longint      near_id;
+  longint      edge_first;
+  longint      edge_second;
+  longint      past_id;
+  quiet_links();
+  configure();
+
+  if (inst_table[BandInst].band_ticks != 4)
+    tb_error("band edge: instrument 2 is expected to have a band of 4 ticks");
+
+  for (int run = 0; run < 2; run++) begin
+    bit side;
+    int sign;
+    side = (run == 0) ? SideSell : SideBuy;
+    sign = (run == 0) ? 1 : -1;
+
+    // Resting side: 5 one tick in, 4 and 3 at the edge, 7 past it
+    admin(make_ref_price(BandInst, price_at(BandInst, mid_tick)));
+    drain();
+    submit(1, limit(BandInst, side, mid_tick + sign, 5));
+    drain();
+    submit(7, limit(BandInst, side, mid_tick + 3 * sign, 4));
+    drain();
+    submit(9, limit(BandInst, side, mid_tick + 3 * sign, 3));
+    drain();
+    submit(11, limit(BandInst, side, mid_tick + 4 * sign, 7));
+    drain();
+    near_id     = need_resting(1, BandInst, mid_tick + sign);
+    edge_first  = need_resting(7, BandInst, mid_tick + 3 * sign);
+    edge_second = need_resting(9, BandInst, mid_tick + 3 * sign);
+    past_id     = need_resting(11, BandInst, mid_tick + 4 * sign);
+
+    // Reference one tick back puts the edge at mid_tick + 3 ticks
+    admin(make_ref_price(BandInst, price_at(BandInst, mid_tick - sign)));
+    drain();
+    edge_tick = mid_tick + 3 * sign;
+    seq  = links[0].next_seq;
+    submit(0, make_new_order(0, 0, BandInst, !side, OrdMarket, (run == 0) ? TifIoc : TifDay, 0, 20));
+    drain();
+    gseq = journal_gseq(0, seq, MsgNewOrder);
+    expect_records_but_last($sformatf("band edge %s", (run == 0) ? "buy" : "sell"), gseq, '{
+                            record_of_kind(ResFill, near_id, price_at(BandInst, mid_tick + sign), 5,
+                                           side),
+                            record_of_kind(ResFill, edge_first, price_at(BandInst, edge_tick), 4, side),
+                            record_of_kind(ResFill, edge_second, price_at(BandInst, edge_tick), 3, side)
+                            });
+    expect_last_record($sformatf("band edge %s", (run == 0) ? "buy" : "sell"), gseq, ResCancel,
+                       RsnBandRemainder, 8);
+    expect_model_order("band edge, order past the edge", past_id, 7, 0);
+
+    // The order past the edge trades once the band moves over it, and a
+    // market order that meets exactly what lies inside the band ends
+    // without a remainder
+    admin(make_ref_price(BandInst, price_at(BandInst, mid_tick)));
+    drain();
+    seq = links[0].next_seq;
+    submit(0, make_new_order(0, 0, BandInst, !side, OrdMarket, TifIoc, 0, 7));
+    drain();
+    expect_records($sformatf("band edge %s, whole level", (run == 0) ? "buy" : "sell"),
+                   journal_gseq(0, seq, MsgNewOrder), '{
+                   record_of_kind(ResFill, past_id, price_at(BandInst, mid_tick + 4 * sign), 7, side)
+                   });
+
+    // A book that runs out inside the band does not stop at the edge
+    submit(1, limit(BandInst, side, mid_tick + 2 * sign, 2));
+    drain();
+    near_id = need_resting(1, BandInst, mid_tick + 2 * sign);
+    seq     = links[0].next_seq;
+    submit(0, make_new_order(0, 0, BandInst, !side, OrdMarket, TifIoc, 0, 5));
+    drain();
+    gseq = journal_gseq(0, seq, MsgNewOrder);
+    expect_records_but_last($sformatf("band edge %s, short book", (run == 0) ? "buy" : "sell"),
+                            gseq, '{
+                            record_of_kind(ResFill, near_id, price_at(BandInst, mid_tick + 2 * sign),
+                                           2, side)
+                            });
+    expect_last_record($sformatf("band edge %s, short book", (run == 0) ? "buy" : "sell"), gseq,
+                       ResCancel, RsnMarketRemainder, 3);
+    if (scoreboard.model.best_tick(BandInst, side) >= 0)
+      tb_error("band edge: the model keeps orders on the swept side");
+  end
+endtask
+
+// ----------------------------------------------------------------------------
+// Corner cases beyond the five directed ones
+// ----------------------------------------------------------------------------
+
+// Sells of 30 at 20, an iceberg of 50 showing 10 at 21 with a plain 15
+// behind it, and 20 at 22. Up to tick 21, 95 is available of which 40 is
+// hidden. An FOK of 96 is one over it, one of 95 uses it all, and one of 94
+// stops one short, so the iceberg keeps 1.
+task test_fok_short_iceberg();
+  localparam int FokInst = 5;
+  int              limit_price;
+  int unsigned     seq;
+  longint          low;
+  longint          iceberg;
+  longint          plain;
+  crl_jrn_result_t expected   [$];
+  quiet_links();
+  configure();
+  limit_price = price_at(FokInst, 21);
+
+  for (int quantity = 96; quantity >= 94; quantity--) begin
+    if (quantity != 95) begin
+      submit(1, limit(FokInst, SideSell, 20, 30));
+      drain();
+      submit(3, make_new_order(0, 0, FokInst, SideSell, OrdIceberg, TifDay, limit_price, 50, 10));
+      drain();
+      submit(7, limit(FokInst, SideSell, 21, 15));
+      drain();
+      if (quantity == 96) begin
+        submit(1, limit(FokInst, SideSell, 22, 20));
+        drain();
+      end
+    end
+    low     = need_resting(1, FokInst, 20);
+    iceberg = need_resting(3, FokInst, 21);
+    plain   = need_resting(7, FokInst, 21);
+    seq     = links[0].next_seq;
+    submit(0, make_new_order(0, 0, FokInst, SideBuy, OrdLimit, TifFok, limit_price, quantity));
+    drain();
+    if (quantity == 96) begin
+      expect_last_record("FOK one over", journal_gseq(0, seq, MsgNewOrder), ResReject,
+                         RsnFokUnfilled);
+      expect_model_order("FOK one over, iceberg", iceberg, 10, 40);
+      continue;
+    end
+    expected = '{
+        record_of_kind(ResFill, low, price_at(FokInst, 20), 30, SideSell),
+        record_of_kind(ResFill, iceberg, limit_price, 10, SideSell, 1),
+        record_of_kind(ResFill, plain, limit_price, 15, SideSell),
+        record_of_kind(ResFill, iceberg, limit_price, 10, SideSell, 1),
+        record_of_kind(ResFill, iceberg, limit_price, 10, SideSell, 1),
+        record_of_kind(ResFill, iceberg, limit_price, 10, SideSell, 1),
+        record_of_kind(ResFill, iceberg, limit_price, quantity - 85, SideSell)
+    };
+    expect_records($sformatf("FOK of %0d", quantity), journal_gseq(0, seq, MsgNewOrder), expected);
+    if (quantity == 94) expect_model_order("FOK one short, iceberg", iceberg, 1, 0);
+    else if (find_resting(3, FokInst, 21) >= 0) tb_error("FOK exact: the iceberg still rests");
+  end
+
+  // Minimum quantity at the same edge, with the iceberg rebuilt
+  submit(8, limit(FokInst, SideSell, 20, 29));
+  submit(3, make_new_order(0, 0, FokInst, SideSell, OrdIceberg, TifDay, limit_price, 50, 10));
+  drain();
+  seq = links[0].next_seq;
+  submit(0, make_new_order(0, 0, FokInst, SideBuy, OrdMinQty, TifIoc, limit_price, 100, 81));
+  drain();
+  expect_last_record("minimum quantity one over", journal_gseq(0, seq, MsgNewOrder), ResReject,
+                     RsnMinQtyUnmet);
+  seq = links[0].next_seq;
+  submit(0, make_new_order(0, 0, FokInst, SideBuy, OrdMinQty, TifIoc, limit_price, 100, 80));
+  drain();
+  expect_last_record("minimum quantity exact", journal_gseq(0, seq, MsgNewOrder), ResCancel,
+                     RsnIocRemainder, 20);
+endtask
+
+// A self-trade against an iceberg in the middle of a sweep, in every mode.
+// Each instrument has 10 at 20 from another session, an own-group iceberg
+// of 40 showing 10 at 21 and 10 at 22, and a buy of 60 at 22 from the
+// other session of the group.
+task test_stp_iceberg_modes();
+  crl_stp_e        modes   [5];
+  int              aggressor_quantity;
+  int unsigned     seq;
+  int              gseq;
+  longint          low;
+  longint          iceberg;
+  longint          high;
+  crl_jrn_result_t expected[$];
+  quiet_links();
+  configure();
+  modes = '{StpCancelResting, StpCancelAggressor, StpCancelBoth, StpDecrement, StpDecrement};
+  foreach (modes[m]) begin
+    int instrument;
+    instrument = 3 + m;
+    submit(0, limit(instrument, SideSell, 20, 10));
+    drain();
+    submit(3, make_new_order(0, 0, instrument, SideSell, OrdIceberg, TifDay, price_at(
+           instrument, 21), 40, 10));
+    drain();
+    submit(1, limit(instrument, SideSell, 22, 10));
+    drain();
+    low                = need_resting(0, instrument, 20);
+    iceberg            = need_resting(3, instrument, 21);
+    high               = need_resting(1, instrument, 22);
+    aggressor_quantity = (m == 4) ? 25 : 60;
+    seq                = links[2].next_seq;
+    submit(2, limit(instrument, SideBuy, 22, aggressor_quantity, TifIoc, modes[m]));
+    drain();
+    gseq = journal_gseq(2, seq, MsgNewOrder);
+    case (m)
+      0: begin
+        expected = '{
+            record_of_kind(ResFill, low, price_at(instrument, 20), 10, SideSell),
+            record_of_kind(ResCancel, iceberg, 0, 40),
+            record_of_kind(ResFill, high, price_at(instrument, 22), 10, SideSell)
+        };
+        expect_records_but_last("self-trade cancel resting", gseq, expected);
+        expect_last_record("self-trade cancel resting", gseq, ResCancel, RsnIocRemainder, 40);
+      end
+      1: begin
+        expect_records_but_last("self-trade cancel aggressor", gseq, '{
+                                record_of_kind(ResFill, low, price_at(instrument, 20), 10, SideSell)
+                                });
+        expect_last_record("self-trade cancel aggressor", gseq, ResCancel, RsnSelfTrade, 50);
+        expect_model_order("self-trade cancel aggressor, iceberg", iceberg, 10, 30);
+      end
+      2: begin
+        expected = '{
+            record_of_kind(ResFill, low, price_at(instrument, 20), 10, SideSell),
+            record_of_kind(ResCancel, iceberg, 0, 40)
+        };
+        expect_records_but_last("self-trade cancel both", gseq, expected);
+        expect_last_record("self-trade cancel both", gseq, ResCancel, RsnSelfTrade, 50);
+        expect_model_order("self-trade cancel both, far order", high, 10, 0);
+      end
+      3: begin
+        expected = '{
+            record_of_kind(ResFill, low, price_at(instrument, 20), 10, SideSell),
+            record_of_kind(ResCancel, iceberg, 0, 40),
+            record_of_kind(ResFill, high, price_at(instrument, 22), 10, SideSell)
+        };
+        expect_records("self-trade decrement through", gseq, expected);
+      end
+      default: begin
+        expect_records_but_last("self-trade decrement into hidden", gseq, '{
+                                record_of_kind(ResFill, low, price_at(instrument, 20), 10, SideSell)
+                                });
+        expect_last_record("self-trade decrement into hidden", gseq, ResReduce, RsnSelfTrade, 15);
+        expect_model_order("self-trade decrement into hidden, iceberg", iceberg, 10, 15);
+      end
+    endcase
+  end
+endtask
+
+// Sparse levels on both sides, one at each power-of-two distance from the
+// window edge, so that the sweeps cross every word of the occupancy row.
+// A limit buy at the top tick empties the sells and rests 2 there, and a
+// market sell, which is limited to the ladder end without a band, then
+// empties the buys.
+task test_sweep_sparse_edge();
+  localparam int SweepInst = 4;
+  int          total;
+  int          levels;
+  int unsigned seq;
+  quiet_links();
+  configure();
+  total  = 0;
+  levels = 0;
+  for (int distance = 1; distance <= int'(cfg.NumTicks) / 2; distance *= 2) begin
+    submit(1 + 2 * (levels % 3), limit(SweepInst, SideSell, int'(cfg.NumTicks) - distance, 3));
+    submit(1 + 2 * (levels % 3), limit(SweepInst, SideBuy, distance - 1, 3));
+    total += 3;
+    levels++;
+  end
+  drain();
+  submit(0, limit(SweepInst, SideBuy, int'(cfg.NumTicks) - 1, total + 2));
+  drain();
+  if (scoreboard.model.best_tick(SweepInst, SideSell) >= 0)
+    tb_error("sparse sweep: sells left in the model");
+  if (find_resting(0, SweepInst, int'(cfg.NumTicks) - 1) < 0)
+    tb_error("sparse sweep: the buy remainder does not rest at the top tick");
+  seq = links[8].next_seq;
+  submit(8, make_new_order(0, 0, SweepInst, SideSell, OrdMarket, TifIoc, 0, total + 5));
+  drain();
+  expect_last_record("sparse market sweep", journal_gseq(8, seq, MsgNewOrder), ResCancel,
+                     RsnMarketRemainder, 3);
+  if (scoreboard.model.best_tick(SweepInst, SideBuy) >= 0)
+    tb_error("sparse sweep: buys left in the model");
+endtask
+
+// A sweep, a halt and two more messages on instrument 7 are in flight
+// together while sweeps on three other instruments keep the pipeline full,
+// so the sweep on 7 is not the reorder buffer head and parks. The halt
+// must split the messages: every fill of the sweep sees the continuous
+// state, the modify after the halt is refused and the cancel is allowed.
+task test_halt_between_busy();
+  localparam int HaltInst = 7;
+  int unsigned     sweep_seq;
+  int unsigned     modify_seq;
+  int unsigned     cancel_seq;
+  int              sweep;
+  int              halt;
+  int              modify;
+  int              cancel;
+  longint          resting;
+  longint unsigned halt_sent;
+  longint unsigned last_execute;
+  int              events_before;
+  tb_jrn_msg_t     entry;
+  quiet_links();
+  configure();
+  for (int i = 0; i < 20; i++) begin
+    for (int instrument = 3; instrument <= 5; instrument++)
+      submit(session_off_port(0, i + instrument), limit(instrument, SideSell, 10 + i, 5), 0);
+    submit(session_off_port(0, i), limit(HaltInst, SideSell, 10 + i, 5), 0);
+  end
+  submit(1, limit(HaltInst, SideBuy, 5, 10), 0);
+  drain();
+  resting = need_resting(1, HaltInst, 5);
+
+  events_before = feed_event_cycle.size();
+  for (int instrument = 3; instrument <= 5; instrument++)
+    submit(0, limit(instrument, SideBuy, 29, 100), 0);
+  sweep_seq = links[0].next_seq;
+  submit(0, limit(HaltInst, SideBuy, 29, 100), 0);
+  admin(make_state(HaltInst, StateHalted));
+  halt_sent = cycle;
+
+  // The control port stamps the halt a few cycles after the doorbell
+  wait_cycles(8);
+  modify_seq = links[1].next_seq;
+  submit(1, make_modify(0, 0, HaltInst, 32'(resting), price_at(HaltInst, 6), 10), 0);
+  cancel_seq = links[1].next_seq;
+  submit(1, make_cancel(0, 0, HaltInst, 32'(resting)), 0);
+  drain();
+
+  sweep  = journal_gseq(0, sweep_seq, MsgNewOrder);
+  modify = journal_gseq(1, modify_seq, MsgModify);
+  cancel = journal_gseq(1, cancel_seq, MsgCancel);
+  halt   = last_state_change(HaltInst, StateHalted);
+  if (!(sweep >= 0 && sweep < halt && halt < modify && modify < cancel))
+    tb_error($sformatf(
+             "halt busy: not sequenced sweep, halt, modify, cancel: gseq %0d, %0d, %0d, %0d",
+             sweep,
+             halt,
+             modify,
+             cancel
+             ));
+  if (journal_entry(sweep, entry) && count_records(entry, ResFill) != 20)
+    tb_error($sformatf("halt busy: the sweep has %0d fills, expected 20",
+                       count_records(entry, ResFill)));
+
+  // The halt was queued before the sweep's last fill reached the feed
+  last_execute = 0;
+  for (int i = events_before; i < feed_event_cycle.size(); i++)
+  if (feed_type_at(i) == FeedExecute &&
+        int'(scoreboard.feed_log[i-(feed_event_cycle.size()-scoreboard.feed_log.size())][31:16]) ==
+        HaltInst)
+    last_execute = feed_event_cycle[i];
+  $display("halt busy: halt queued at cycle %0d, last execute of the sweep at cycle %0d", halt_sent,
+           last_execute);
+  if (last_execute <= halt_sent)
+    tb_error("halt busy: the sweep had finished before the halt was queued");
+  expect_first_reason("halt busy, modify", modify, RsnStateForbids);
+  expect_last_record("halt busy, cancel", cancel, ResCancel, RsnRequested, 10);
+
+  admin(make_state(HaltInst, StateContinuous));
+  drain();
+  submit(0, limit(HaltInst, SideBuy, 29, 5));
+  drain();
+endtask
+
+// The pool is full. A cancel and a new order on another instrument are in
+// flight together, the cancel first, so the order takes the returned slot.
+// Then the order comes first and is refused for an empty pool, and an IOC
+// that would fill a resting order is refused too, before matching.
+task test_pool_in_flight();
+  int unsigned seq[2];
+  longint      first;
+  longint      second;
+  longint      crossed;
+  quiet_links();
+  configure();
+  for (int i = 0; i < int'(cfg.NumOrders); i++) begin
+    int session;
+    session = traffic_sessions[i%traffic_sessions.size()];
+    while (port_queue[links[session].port].size() > 6) @(tick);
+    submit(session, limit(3 + i % 4, (i == 0) ? SideSell : SideBuy,
+                          (i == 0) ? mid_tick + 2 : (i / 4) % (mid_tick - 4), 1), 0);
+  end
+  drain(600_000, "the pool to fill");
+  crossed = need_resting(traffic_sessions[0], 3, mid_tick + 2);
+  first   = need_resting(traffic_sessions[1], 4, 0);
+  second  = need_resting(traffic_sessions[2], 5, 0);
+
+  submit(traffic_sessions[1], make_cancel(0, 0, 4, 32'(first)), 0);
+  wait_cycles(4);
+  submit(0, limit(6, SideSell, mid_tick + 4, 1), 0);
+  drain();
+  if (find_resting(0, 6, mid_tick + 4) < 0)
+    tb_error("pool in flight: the order behind the cancel did not take the returned slot");
+
+  seq[0] = links[0].next_seq;
+  submit(0, limit(6, SideSell, mid_tick + 5, 1), 0);
+  wait_cycles(4);
+  submit(traffic_sessions[2], make_cancel(0, 0, 5, 32'(second)), 0);
+  drain();
+  expect_first_reason("pool in flight, order ahead of the cancel",
+                      journal_gseq(0, seq[0], MsgNewOrder), RsnPoolEmpty);
+
+  // Pool full again, then an IOC against the resting sell
+  submit(0, limit(6, SideSell, mid_tick + 5, 1), 0);
+  drain();
+  seq[1] = links[0].next_seq;
+  submit(0, limit(3, SideBuy, mid_tick + 2, 1, TifIoc), 0);
+  drain();
+  expect_first_reason("pool in flight, crossing IOC", journal_gseq(0, seq[1], MsgNewOrder),
+                      RsnPoolEmpty);
+  expect_model_order("pool in flight, resting sell", crossed, 1, 0);
+endtask

@@ -1592,6 +1592,7 @@ package tb_top_pkg;
     `include "tb_top_replay.svh"
     `include "tb_top_directed.svh"
     `include "tb_top_core.svh"
+    `include "tb_top_rates.svh"
 
     // -------------------------------------------------------------------------
     // Dispatch
@@ -1666,6 +1667,13 @@ package tb_top_pkg;
           "top_random_auction_8inst":      test_random_auction(1200);
           "top_call_band":                 test_call_band();
           "top_indicative_late_retire":    test_indicative_late_retire();
+          "top_scan_slot_use":             test_scan_slot_use();
+          "top_market_band_edge":          test_market_band_edge();
+          "top_fok_short_iceberg":         test_fok_short_iceberg();
+          "top_stp_iceberg_modes":         test_stp_iceberg_modes();
+          "top_sweep_sparse_edge":         test_sweep_sparse_edge();
+          "top_halt_between_busy":         test_halt_between_busy();
+          "top_pool_in_flight":            test_pool_in_flight();
           default:                         $fatal(1, "unknown test %s", name);
         endcase
       end else begin
