@@ -1081,6 +1081,63 @@ task test_market_band_edge();
     if (scoreboard.model.best_tick(BandInst, side) >= 0)
       tb_error("band edge: the model keeps orders on the swept side");
   end
+
+  // A modify is held to the band only when it moves the price or raises
+  // the quantity. The order rests 2 ticks past the band after the
+  // reference moves, so it can shrink in place but not grow.
+  admin(make_ref_price(BandInst, price_at(BandInst, mid_tick)));
+  drain();
+  submit(1, limit(BandInst, SideBuy, mid_tick - 4, 6));
+  drain();
+  near_id = need_resting(1, BandInst, mid_tick - 4);
+  admin(make_ref_price(BandInst, price_at(BandInst, mid_tick + 2)));
+  drain();
+  seq = links[1].next_seq;
+  submit(1, make_modify(0, 0, BandInst, 32'(near_id), price_at(BandInst, mid_tick - 4), 8));
+  drain();
+  expect_last_record("band modify up", journal_gseq(1, seq, MsgModify), ResReject, RsnPriceBand);
+  expect_model_order("band modify up", near_id, 6, 0);
+  seq = links[1].next_seq;
+  submit(1, make_modify(0, 0, BandInst, 32'(near_id), price_at(BandInst, mid_tick - 5), 6));
+  drain();
+  expect_last_record("band modify away", journal_gseq(1, seq, MsgModify), ResReject, RsnPriceBand);
+  seq = links[1].next_seq;
+  submit(1, make_modify(0, 0, BandInst, 32'(near_id), price_at(BandInst, mid_tick - 4), 4));
+  drain();
+  expect_model_order("band modify down", near_id, 4, 0);
+  submit(1, make_cancel(0, 0, BandInst, 32'(near_id)));
+  drain();
+
+  // With the reference one tick inside the ladder end, the band edge lies
+  // past the end, so the order stops at the end of the book
+  for (int run = 0; run < 2; run++) begin
+    bit side;
+    int end_tick;
+    int sign;
+    side     = (run == 0) ? SideSell : SideBuy;
+    end_tick = (run == 0) ? int'(cfg.NumTicks) - 1 : 0;
+    sign     = (run == 0) ? 1 : -1;
+    admin(make_ref_price(BandInst, price_at(BandInst, end_tick - sign)));
+    drain();
+    submit(1, limit(BandInst, side, end_tick - 2 * sign, 2));
+    drain();
+    submit(7, limit(BandInst, side, end_tick, 3));
+    drain();
+    near_id = need_resting(1, BandInst, end_tick - 2 * sign);
+    past_id = need_resting(7, BandInst, end_tick);
+    seq     = links[0].next_seq;
+    submit(0, make_new_order(0, 0, BandInst, !side, OrdMarket, TifIoc, 0, 10));
+    drain();
+    gseq = journal_gseq(0, seq, MsgNewOrder);
+    expect_records_but_last($sformatf("band past the ladder end, %s", (run == 0) ? "buy" : "sell"),
+                            gseq, '{
+                            record_of_kind(ResFill, near_id, price_at(BandInst, end_tick - 2 * sign),
+                                           2, side),
+                            record_of_kind(ResFill, past_id, price_at(BandInst, end_tick), 3, side)
+                            });
+    expect_last_record($sformatf("band past the ladder end, %s", (run == 0) ? "buy" : "sell"), gseq,
+                       ResCancel, RsnMarketRemainder, 5);
+  end
 endtask
 
 // ----------------------------------------------------------------------------
