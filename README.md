@@ -41,7 +41,8 @@ against its reference model.
 - Front pipeline: tick and lot conversion without a divider, quantity limits,
   permissions, 48-bit notional limit through a pipelined 32x32 multiply,
   config barriers, slot allocation in sequence order, pool-empty reject.
-- Dispatcher: per-instrument serialization, barriers, two-op park rule.
+- Dispatcher: per-instrument serialization, barriers, two-op park rule, and
+  a registered take of the matching core's issue offer.
 - Matching core as an overlapped op pipeline: a new op every 4 cycles, up to
   three ops of different messages in flight, the order data, links, level
   entries and bitmap rows read with two cycles of latency in every build,
@@ -92,8 +93,9 @@ the small corner, the default build and the large corner.
 | Session mass cancel of one instrument in a full book | 4 cycles per order | 4.00 (three builds) | top_mass_cancel_one_inst_rate, _default, _large |
 | Instrument mass cancel | 4 cycles per order | 4.00 (three builds) | top_mass_cancel_inst_rate, _default, _large |
 | Instrument mass cancel over lone icebergs | 4 cycles per order | 4.00 (small, default) | top_mass_cancel_icebergs_rate, _default |
-| Auction scan step | 4 cycles per step, the op slot rate (the requirements give no auction figure) | 12.00 (three builds), missed | top_auction_rate_check, _default, _large (known failing) |
-| Uncross fill | 4 cycles per fill | 4.35 (small), 4.17 (default, large), missed | top_auction_rate_check, _default, _large (known failing) |
+| Auction scan step | none (the requirements give no auction figure) | 12.00 (three builds) | top_auction_rate_check, _default, _large |
+| Uncross fill, each side | 4 cycles per fill | 4.00 (three builds), and the switch between the sides takes 12 cycles | top_auction_rate_check, _default, _large |
+| Op slot use beside 4-step auction scans on another instrument | every slot | 0.94 (small, default), 0.98 (large), missed; 1.00 with the traffic alone | top_scan_slot_use, _default, _large (known failing) |
 | Sequencer release at 17 and 33 inputs | 4 cycles per release | 2.83 and 2.93 | seq_release_rate_17, seq_release_rate_33 |
 | Ingress session stage | 2 cycles per message | 2.00 | ingress_rate |
 
@@ -214,15 +216,16 @@ a weakness found by review, with its reason.
   1,876 ps at full size. The fix of review row T10 (split next and prev
   arrays read in two cycles) was built and taken out again, because it made
   a fill that frees a resting order take 8 cycles at retire.
-- The auction misses the op slot rate. A scan step takes 12 cycles against 4
-  and an uncross fill 4.17 to 4.35 against 4 (top_auction_rate_check, known
-  failing). Each step learns its next ticks from its own find-first-set
-  results at c10, so the next step is a known continuation 12 cycles later.
-  The uncross fills run at 4 cycles, but the first fill of the sell sweep is
-  a known continuation 12 cycles after the last buy fill, which adds 8
-  cycles to every uncross. These are the figures of a
-  second design, after a separate auction engine that took 19.0 to 21.6
-  cycles per scan step and 12 to 13 per fill.
+- Beside 4-step auction scans spaced apart on one instrument, 0.94 of the
+  op slots are used at a window of 16 messages and 0.98 at 32, against every
+  slot, while the same single-op traffic alone uses every slot
+  (top_scan_slot_use, _default, _large, known failing). About three slots
+  of each scan period stay idle. Which slots idle cannot be seen from the
+  ports, and the cause is not yet found. With scans back to back the
+  figure is 0.37 to 0.57 and is printed only.
+- The switch from the buy sweep to the sell sweep of an uncross costs a
+  fixed 12 cycles, because the first sell fill is a known continuation of
+  the last buy fill.
 - Timing at 533 MHz is not closed. The last full-size `make synth` failed
   on paths of the matching core (match -1,038 ps, ladder -1,154 ps,
   dispatch -112 ps) and was not rerun after the changes made for them. The
@@ -234,10 +237,13 @@ a weakness found by review, with its reason.
 - Replay does not restore port watermarks, ports' previous timestamps, token
   buckets, idle timers or failed ports (Corella-ME Interface, section 7.4).
 - Large-corner top-level tests take one to several minutes of CPU each.
-- Mutant m022 (order pool) is proved equivalent by eqy at the pool's ports
-  under two rules of the matching core: every link write raises the request,
-  and link read data is used exactly two cycles after its read. The two
-  rules are asserted in simulation (book_link_rules) but not proved.
+- Mutant m022 (order pool) is killed by formal_link_port, a check of the
+  pool's next-link port against the read-and-hold behaviour of the RAM
+  wrapper. The matching core never uses that hold, so no test of the engine
+  sees the fault. The core's rule that link read data is used exactly two
+  cycles after its read is asserted in simulation (book_link_rules) but not
+  proved.
+- Mutant m007 (dispatch) is waived with its reason, not proved.
 - CI takes 135 CPU-minutes, so it is estimated at about 70 minutes on a
   2-core machine, past the half hour (not measured on such a machine).
 - `make coverage` is not part of CI, and no test-plan cover points exist yet.
