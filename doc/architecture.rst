@@ -670,18 +670,68 @@ level, the refill writes no link, because the ends of a queue come only
 from the level entry (head, tail and count).
 
 A session's mass cancel walks the session list. The walker
-(``crl_match_walk``) reads the list head 11 cycles after the issue handshake
-and then follows the next links into a 4-entry FIFO, passing over orders of
-other instruments without an op. The session lists have a read latency of
-one cycle, and the next link of an entry is read in the cycle its own read
-returns, so the walker visits one entry per cycle while the FIFO has room.
-Walk reads take priority over the order pool's list passes at retire.
-Every entry in the FIFO becomes one walk cancel, 4
-cycles per order, and the message ends with ``ResMassDone`` and the count.
-A walk of one instrument also spends 1 cycle on each entry it passes over.
-It keeps 4 cycles per cancelled order while at most three orders of another
-instrument lie between two cancelled ones, and takes k + 1 cycles per
-cancelled order when k lie between them.
+(``crl_match_walk``) reads the list head 15 or 16 cycles after the issue
+handshake and then follows the next links into a 4-entry FIFO, passing over orders of
+other instruments without an op. The session-list arrays are read with a
+latency of two cycles. The walker reads in every other cycle counted from
+its head read, and the next link of an entry is read in the cycle its own
+read returns, so the walker visits one entry every 2 cycles while the FIFO
+has room. Every entry in the FIFO becomes one walk cancel, 4 cycles per
+order, and the message ends with ``ResMassDone`` and the count. A walk of
+one instrument spends the same 2 cycles on each entry it passes over. The
+mass-cancel target counts the entries that a walk visits, so with k orders
+of another instrument between two cancelled ones a walk of one instrument
+takes 4 cycles per cancelled order while k is at most 1 and 2(k + 1) cycles
+for larger k.
+
+The order pool keeps the session lists in four arrays, each read with a
+latency of two cycles: the list row of each session (head, head
+instrument, tail and count), and the next link (valid, slot, instrument),
+the prev link (first flag, slot) and the linked flag of each slot. A clear
+valid bit marks the tail and a set first flag the head, so an unlink needs
+no compare against the list row. Each pool task of a retire beat becomes
+one list pass, and every access of a pass sits at a fixed offset from its
+issue cycle (c0), as listed below.
+
+==============  ==================================  ======================================
+Array           c0                                  c2
+==============  ==================================  ======================================
+List row        read                                write
+Next link       read (unlink), end mark of the new  predecessor's link (unlink), old
+                tail (link)                         tail's link (link)
+Prev link       read (unlink)                       successor's link (unlink), own link
+                                                    (link)
+Linked flag     read                                write
+Free FIFO                                           push of an unlinked slot
+==============  ==================================  ======================================
+
+Passes issue at most one per cycle, and never two cycles after another
+pass, because that pass owns every port at its c2. Two passes can therefore
+issue in consecutive cycles, and the next one four cycles after the first of
+them. While a walk runs, passes issue only in the cycles between the
+walker's reads. A pass can then miss the writes of the pass issued in the
+cycle before it and of no other. It compares the session and slots that it
+read with that pass's write addresses at c1, and takes the written list
+row, next link, prev link or linked flag at c2.
+
+A fill that ends its aggressor carries two tasks, the resting order and the
+aggressor. A resting order is always on its list, so its pass reads the
+aggressor's linked flag in place of its own. An aggressor that never rested
+goes back to the free FIFO at c3 without a pass, and no pass issues in the
+cycle after this one, so a fill that frees a resting order and ends a new
+aggressor takes 3 cycles of the pool. The order of a modify is still on its
+list when it fills, and it gets its own pass three cycles after the fill's,
+4 cycles for the beat. Slots reach the free FIFO one per cycle and in
+record order.
+
+The tasks wait in a queue of three entries. A task whose pass reads the
+aggressor's linked flag holds a second entry until that flag is known, and
+a beat is taken while at most one entry is held. The last list write of a
+beat then comes at most 12 cycles after the beat is taken. A session mass
+cancel issues as the reorder buffer head, after its last older beat was
+taken, so the walker's head read finds every older update written. During
+the walk the only beats retired are its own cancels, which write the links
+of entries that the walker has already passed.
 
 The admin mass cancel of an instrument sweeps its book, buys then
 sells, ticks upward, each level in queue order, one cancel of the level
@@ -796,11 +846,9 @@ Retire hands each input record and its results to the journal writer and to
 the formatter, each behind its own FIFO, and stalls when either is full.
 
 The order pool takes its slot returns and session-list updates from the same
-retire stream. A retire beat with two pool tasks takes 7 cycles and a beat
-with one takes 4. The pool returns a freed slot to the free FIFO up to 8
-cycles after it accepts the beat, so a session mass cancel waits 8 cycles
-before it reads the head of the session list. Session-list reads have a
-fixed latency of one cycle.
+retire stream (section 4.5.6). A beat with pool tasks takes 3 cycles of the
+pool, or 4 when it also frees the order of a modify, and the last slot of a
+beat is returned at most 12 cycles after the pool takes it.
 
 The formatter turns each result into execution reports for the sessions
 involved, each sent on the session's bound port, and into at most one feed
@@ -886,7 +934,8 @@ Array                                  Owner        Rows x bits          Accesse
 Order data                             order pool   65,536 x about 230   read, write per op
 Level next links                       order pool   65,536 x 17          up to 4 per op
 Level prev links                       order pool   65,536 x 17          up to 3 per op
-Session links, updated at retire       order pool   65,536 x 43          up to 3 per retired op
+Session next links, updated at retire  order pool   65,536 x 25          read, write per retired op
+Session prev links, updated at retire  order pool   65,536 x 17          read, write per retired op
 Linked flag of each slot               order pool   65,536 x 1           read, write per retired op
 Free FIFO of returned slots            order pool   65,536 x 17          pop in front, push at retire
 Session list heads, updated at retire  order pool   1,024 x 57           read, write per retired op

@@ -39,9 +39,10 @@ module crl_match_walk #(
   localparam int unsigned CountBits = $clog2(Depth + 1);
   localparam int unsigned SettleBits = 4;
 
-  // The pool finishes a retired beat's list update within eight cycles, and a
-  // session mass cancel is a barrier, so the walk starts that long after issue.
-  localparam logic [SettleBits-1:0] SettleCycles = SettleBits'(8);
+  // The pool's last list write for a retired beat comes at most 12 cycles
+  // after it takes the beat, and a session mass cancel is a barrier, so the
+  // head is read 14 or 15 cycles after the start.
+  localparam logic [SettleBits-1:0] SettleCycles = SettleBits'(12);
 
   typedef enum logic [2:0] {
     WalkIdle,
@@ -53,12 +54,16 @@ module crl_match_walk #(
 
   walk_state_e                             state_q;
   logic        [SettleBits-1:0]            settle_q;
-  logic                                    read_pending_q;
-  logic                                    head_pending_q;
+  logic                                    read_cycle_q;
+  logic        [           1:0]            read_age_q;
+  logic        [           1:0]            head_age_q;
   logic        [     SlotW-1:0]            last_slot_q;
   logic        [  SessionW-1:0]            session_q;
   logic                                    one_instrument_q;
   logic        [     InstW-1:0]            instrument_q;
+  logic                                    in_flight;
+  logic                                    arrive;
+  logic                                    head_arrive;
 
   // --------------------------------------------------------------------------
   // Slot FIFO
@@ -74,8 +79,9 @@ module crl_match_walk #(
 
   assign slot_valid_o = count_q != '0;
   assign slot_o       = fifo_q[0];
-  // A read issued now pushes at most one slot next cycle
-  assign room         = (count_q + CountBits'(push)) < CountBits'(Depth);
+  // Room is judged without this cycle's push, which keeps the instrument
+  // compare out of the read request path.
+  assign room         = count_q < CountBits'(Depth - 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -98,21 +104,34 @@ module crl_match_walk #(
   // List reads
   // --------------------------------------------------------------------------
 
-  assign head_read_o = state_q == WalkHead && !read_pending_q;
+  // Reads take every other cycle and return two cycles later, so read data
+  // always lands in a read cycle and becomes the next address at once. The
+  // pool uses the cycles between for its own list passes.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_cycle_q <= 1'b0;
+    end else begin
+      read_cycle_q <= !read_cycle_q;
+    end
+  end
+
+  assign in_flight = read_age_q != '0;
+  assign arrive = read_age_q[1];
+  assign head_arrive = head_age_q[1];
+
+  assign head_read_o = state_q == WalkHead && read_cycle_q && !in_flight;
   assign head_index_o = session_q;
-  // The next link of a slot is read in the cycle its own read returns, so
-  // the walker follows one link per cycle while the FIFO has room.
-  assign next_read_o  = room && ((read_pending_q && found) ||
-                                 (state_q == WalkNext && !read_pending_q));
-  assign next_index_o = read_pending_q ? push_slot : last_slot_q;
+  assign next_read_o  = read_cycle_q && room &&
+                        ((arrive && found) || (state_q == WalkNext && !in_flight));
+  assign next_index_o = arrive ? push_slot : last_slot_q;
 
   // Orders of other instruments are passed over without an op
   always_comb begin
     found            = 1'b0;
     push_slot        = head_i;
     found_instrument = head_instrument_i;
-    if (read_pending_q) begin
-      if (head_pending_q) begin
+    if (arrive) begin
+      if (head_arrive) begin
         found = head_valid_i;
       end else begin
         found            = next_valid_i;
@@ -127,21 +146,21 @@ module crl_match_walk #(
     if (!rst_ni) begin
       state_q          <= WalkIdle;
       settle_q         <= '0;
-      read_pending_q   <= 1'b0;
-      head_pending_q   <= 1'b0;
+      read_age_q       <= '0;
+      head_age_q       <= '0;
       last_slot_q      <= '0;
       session_q        <= '0;
       one_instrument_q <= 1'b0;
       instrument_q     <= '0;
     end else begin
-      read_pending_q <= head_read_o || next_read_o;
-      head_pending_q <= head_read_o;
+      read_age_q <= {read_age_q[0], head_read_o || next_read_o};
+      head_age_q <= {head_age_q[0], head_read_o};
       if (found) begin
         last_slot_q <= push_slot;
       end
 
       unique case (state_q)
-        WalkIdle: begin
+        WalkIdle, WalkEnd: begin
           if (start_i) begin
             state_q          <= WalkSettle;
             settle_q         <= '0;
@@ -157,17 +176,8 @@ module crl_match_walk #(
           end
         end
         WalkHead, WalkNext: begin
-          if (read_pending_q) begin
+          if (arrive) begin
             state_q <= found ? WalkNext : WalkEnd;
-          end
-        end
-        WalkEnd: begin
-          if (start_i) begin
-            state_q          <= WalkSettle;
-            settle_q         <= '0;
-            session_q        <= session_i;
-            one_instrument_q <= one_instrument_i;
-            instrument_q     <= instrument_i;
           end
         end
         default: state_q <= WalkIdle;
@@ -194,6 +204,13 @@ module crl_match_walk #(
 
   a_one_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(head_read_o && next_read_o));
+
+  a_read_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_read_o || next_read_o |-> read_cycle_q && !read_age_q[0]);
+
+  a_arrive_in_read_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) arrive |-> read_cycle_q);
 `endif
 
 endmodule
