@@ -671,12 +671,12 @@ from the level entry (head, tail and count).
 
 A session's mass cancel walks the session list. The walker
 (``crl_match_walk``) reads the list head 15 or 16 cycles after the issue
-handshake and then follows the next links into a 4-entry FIFO, passing over orders of
-other instruments without an op. The session-list arrays are read with a
-latency of two cycles. The walker reads in every other cycle counted from
-its head read, and the next link of an entry is read in the cycle its own
-read returns, so the walker visits one entry every 2 cycles while the FIFO
-has room. Every entry in the FIFO becomes one walk cancel, 4 cycles per
+handshake and then follows the next links into a 4-entry FIFO, passing
+over orders of other instruments without an op. The session-list arrays
+are read with a latency of two cycles. The walker reads in every other
+cycle counted from its head read, and the next link of an entry is read in
+the cycle its own read returns, so the walker visits one entry every 2
+cycles while the FIFO has room. Every entry in the FIFO becomes one walk cancel, 4 cycles per
 order, and the message ends with ``ResMassDone`` and the count. A walk of
 one instrument spends the same 2 cycles on each entry it passes over. The
 mass-cancel target counts the entries that a walk visits, so with k orders
@@ -846,9 +846,9 @@ Retire hands each input record and its results to the journal writer and to
 the formatter, each behind its own FIFO, and stalls when either is full.
 
 The order pool takes its slot returns and session-list updates from the same
-retire stream (section 4.5.6). A beat with pool tasks takes 3 cycles of the
-pool, or 4 when it also frees the order of a modify, and the last slot of a
-beat is returned at most 12 cycles after the pool takes it.
+retire stream (section 4.5.6). A beat with pool tasks holds the pool for at
+most 3 cycles, or 4 when it also frees the order of a modify, and the last
+slot of a beat is returned at most 12 cycles after the pool takes it.
 
 The formatter turns each result into execution reports for the sessions
 involved, each sent on the session's bound port, and into at most one feed
