@@ -45,7 +45,7 @@ model:
 
 coverage:
 	$(call require,scripts/coverage)
-	scripts/coverage
+	scripts/coverage --jobs $(JOBS)
 
 mutants:
 	$(call require,scripts/mutants)

@@ -208,6 +208,8 @@ module tb_top;
     end
   end
 
+  `include "tb_top_cover.svh"
+
   // --------------------------------------------------------------------------
   // Main
   // --------------------------------------------------------------------------
@@ -226,7 +228,8 @@ module tb_top;
     env = new(Cfg);
     $display("tb_top: test %s seed %0d, %0d ports, %0d instruments, %0d orders", test_name, seed,
              NumPorts, Cfg.NumInstruments, Cfg.NumOrders);
-    env.run(test_name, seed);
+    if (cover_test(test_name)) cover_run(env, test_name, seed);
+    else env.run(test_name, seed);
     if (error_count == 0) $display("TEST PASSED");
     else $display("ERROR: %0d errors", error_count);
     $finish;
