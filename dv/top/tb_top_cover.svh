@@ -98,6 +98,7 @@ covergroup cg_message_outcome;
     bins new_fok_unfilled = {{MsgNewOrder, RsnFokUnfilled}};
     bins new_post_only_cross = {{MsgNewOrder, RsnPostOnlyCross}};
     bins new_min_qty_unmet = {{MsgNewOrder, RsnMinQtyUnmet}};
+    bins new_unsupported = {{MsgNewOrder, RsnUnsupported}};
     bins cancel_done = {{MsgCancel, OutCancel}};
     bins cancel_unknown_order = {{MsgCancel, RsnUnknownOrder}};
     bins cancel_bad_instrument = {{MsgCancel, RsnBadInstrument}};
@@ -124,10 +125,12 @@ covergroup cg_message_outcome;
     bins inst_define_bad_field = {{MsgInstDefine, RsnBadField}};
     bins state_change = {{MsgTradingState, OutAccepted}};
     bins state_bad_field = {{MsgTradingState, RsnBadField}};
+    bins state_unsupported = {{MsgTradingState, RsnUnsupported}};
     bins session_define = {{MsgSessionDefine, OutAccepted}};
     bins session_define_bad_field = {{MsgSessionDefine, RsnBadField}};
     bins ref_price = {{MsgRefPrice, OutAccepted}};
     bins indicative = {{MsgIndicative, OutAccepted}};
+    bins indicative_unsupported = {{MsgIndicative, RsnUnsupported}};
     bins global = {{MsgGlobal, OutAccepted}};
     bins admin_mass_done = {{MsgAdminMassCancel, OutDone}};
     bins admin_mass_bad_instrument = {{MsgAdminMassCancel, RsnBadInstrument}};
@@ -430,6 +433,10 @@ function automatic logic [7:0] message_outcome(tb_jrn_msg_t message);
   aggressor_cancels = 0;
   reductions        = 0;
   done              = -1;
+  // Pre-scan steps can come ahead of the reject of an FOK or minimum quantity
+  if (!(message.frame.header.msg_type inside {MsgMassCancel, MsgSessionDown, MsgAdminMassCancel}))
+    foreach (message.results[i])
+      if (result_kind(message.results[i]) == ResReject) return message.results[i].reason;
   if (message.results.size() != 0 && result_kind(message.results[0]) == ResReject)
     return message.results[0].reason;
   foreach (message.results[i]) begin
@@ -940,7 +947,7 @@ task automatic cover_test_rejects(crl_tb_env env);
   definition           = env.inst_table[0];
   definition.tick_size = 0;
   env.admin(make_inst_define(int'(Cfg.NumInstruments), env.inst_table[0]));
-  env.admin(make_inst_define(env.inst_count, definition));
+  env.admin(make_inst_define(int'(Cfg.NumInstruments) - 1, definition));
   env.admin(make_state(instrument, crl_trade_state_e'(5)));
   session = env.session_table[0];
   env.admin(make_session_define(int'(Cfg.NumSessions), session));
@@ -952,6 +959,43 @@ task automatic cover_test_rejects(crl_tb_env env);
   env.drain();
 endtask
 
+// Every order type with every time in force, each against a fresh ask
+// level so that some of it fills
+task automatic cover_test_order_types(crl_tb_env env);
+  crl_ord_type_e types[4] = '{OrdLimit, OrdMarket, OrdIceberg, OrdMinQty};
+  crl_tif_e      tifs [3] = '{TifDay, TifIoc, TifFok};
+  int            instrument;
+  env.configure();
+  instrument = env.on_build(6);
+  foreach (types[t]) begin
+    foreach (tifs[f]) begin
+      int aux;
+      env.submit(1, env.limit(instrument, SideSell, 20, 30));
+      env.drain();
+      aux = (types[t] inside {OrdIceberg, OrdMinQty}) ? 10 : 0;
+      env.submit(0, make_new_order(0, 0, instrument, SideBuy, types[t], tifs[f],
+                                   (types[t] == OrdMarket) ? 0 : env.price_at(instrument, 20),
+                                   20, 32'(aux)));
+      env.drain();
+      cover_clear_book(env, instrument);
+    end
+  end
+endtask
+
+// Reports on every port while each receiver takes half the beats offered
+task automatic cover_test_ports(crl_tb_env env);
+  env.configure();
+  env.backpressure(50, 10, 70, 20);
+  for (int port = 0; port < int'(NumPorts); port++) begin
+    int session;
+    session = env.session_on_port(port);
+    if (session < 0) continue;
+    for (int i = 0; i < 8; i++)
+      env.submit(session, env.limit(env.on_build(3 + port % 4), SideBuy, 2 + i, 1));
+  end
+  env.drain();
+endtask
+
 task automatic cover_clear_book(crl_tb_env env, int instrument);
   for (int session = 0; session < 4; session++)
     env.submit(session, make_mass_cancel(0, 0, instrument));
@@ -960,7 +1004,7 @@ endtask
 
 function automatic bit cover_test(string name);
   return name inside {"top_cover_states", "top_cover_skew", "top_cover_self_trade",
-                      "top_cover_rejects"};
+                      "top_cover_rejects", "top_cover_order_types", "top_cover_ports"};
 endfunction
 
 // Same start and end as crl_tb_env.run, with the tests of this file between
@@ -989,6 +1033,8 @@ task automatic cover_run(crl_tb_env env, string name, int unsigned seed);
     "top_cover_skew":       cover_test_skew(env);
     "top_cover_self_trade": cover_test_self_trade(env);
     "top_cover_rejects":    cover_test_rejects(env);
+    "top_cover_order_types": cover_test_order_types(env);
+    "top_cover_ports":      cover_test_ports(env);
     default:                $fatal(1, "unknown test %s", name);
   endcase
   env.drain(200_000, "the end of the test");
