@@ -438,12 +438,190 @@ that was run.
 8 Coverage
 ==========
 
-``scripts/coverage`` (``make coverage``) compiles the listed tests with
-``--coverage-line --coverage-user``, merges the data and fails when line or
-branch coverage is below 90 %, when a run fails or when a cover point is
-missed. Every exclusion is a line of ``scripts/coverage_exclusions.txt``
-with its reason. The test plan's cover points are not written yet, and
-coverage is not yet part of CI.
+8.1 Measurement
+---------------
+
+Every testbench binary of ``make test`` is built with ``--coverage-line
+--coverage-user`` and ``dv/common/crl_tb_cover.vlt``. The configuration
+file turns the line and branch counters off in ``dv/`` and ``formal/``, so
+only the RTL is counted, while the covergroups and cover properties of the
+testbench stay on. Each run writes its data to
+``coverage/data/<test>_<seed>.dat`` in the build folder, and ``run_tests``
+lists every run with its outcome in ``coverage/runs.tsv``, together with
+whether every listed test ran and a hash of the sources the binaries were
+built from.
+
+``make coverage`` (``scripts/coverage``) reads that record. When the record
+is missing, comes from a subset of the lists or does not match the sources,
+the whole suite is run first, so ``make coverage`` alone still measures the
+tree. After a complete ``make test`` it uses that run's data, so with
+``coverage`` after ``test`` in CI the suite runs once. ``--any-data``
+reports on whatever data is there and then fails.
+
+The data of the passing runs are merged with ``verilator_coverage``. Points
+are counted by source position, so instances, parameter variants and builds
+share them. An RTL point counts when it exists in the top-level default or
+lean build, the two shipped builds, and hits from every build and unit
+testbench count toward it. A source line is covered when every line point on
+it was hit, and each arm of an ``if``, ``case`` or ``?:`` is one branch. The
+check
+fails when any of the following holds:
+
+* line or branch coverage is below 90 %,
+* a run failed (its data are left out, as are those of the runs in
+  ``known_failing.txt``, which do not fail the check),
+* a cover point of section 8.3 was not hit,
+* an RTL file has no counted point and no exclusion.
+
+8.2 Exclusions
+--------------
+
+Each exclusion is one line of ``scripts/coverage_exclusions.txt`` with the
+file, its lines and the reason. The packages and the build wrappers are
+excluded whole, because they hold no statements, and so is ``crl_skid``,
+which no unit of the shipped builds instantiates and
+``common_skid_random`` tests alone. The check fails when a file excluded
+whole has a point in a shipped build, and no line range covers a generate
+branch, so no shipped module and no generate branch of a shipped build is
+excluded whole.
+
+Besides the whole files, three kinds of point are excluded, 27 points in
+the last run. They are listed below.
+
+==================================  ===========================================================
+Points                              Reason
+==================================  ===========================================================
+a ``case`` item of a function that  Verilator 5.052 never counts such an item, although it
+returns directly                    runs. A small test module showed it: items that assign
+                                    a variable are counted, items that return are not.
+the ``default`` arm of a state      every state value has its own arm, so no state reaches it
+machine ``case``
+``build_rank_table`` in             a constant function that builds a localparam at
+``crl_sequencer_port``              elaboration and is never called at run time
+==================================  ===========================================================
+
+The first two are matched on the text of the line, so they stay in place
+when the lines of a file move. Only the third names lines.
+
+8.3 Cover Points
+----------------
+
+The cover points are covergroups in ``dv/top/tb_top_cover.svh``, included in
+``tb_top``. Most sample each sequenced message as the scoreboard reads it
+back from the journal ring, with its input record and result records. The
+others watch the engine's ports, and three probes read the sequencer's port
+watermarks and release handshake and the journal writer's ring room. The
+covergroups are listed below.
+
+==========================  ==============================================================  ==========================================
+Covergroup                  Bins                                                            Sampled on
+==========================  ==============================================================  ==========================================
+``cg_message_outcome``      message kind with outcome: fill, fill and rest, fill and        every journaled message
+                            cancel, rest, cancel, self-trade reduction, each reject
+                            reason that the kind can meet, mass cancel with and without
+                            cancels, and acceptance of each admin message
+``cg_ingress_reject``       each ingress reject reason                                      reject reports on the report ports
+``cg_order_type``           time in force crossed with order type                           new orders past the front checks
+``cg_self_trade``           mode crossed with an iceberg aggressor, an iceberg resting      new orders with a self-trade cancel or
+                            order and a fill of the same aggressor before it                reduction
+``cg_trading_state``        each of the 20 changes between the five states                  accepted trading state messages
+``cg_state_message``        new order, cancel, modify and mass cancel crossed with the      instrument messages
+                            state they meet
+``cg_event``                FOK filled exactly across levels with reserve, FOK one lot      journal, ports and probes
+                            short, sweep to the ladder edge with a remainder, halt
+                            between two messages in flight, pool-empty reject, nonzero
+                            indicative, uncross in a gap, uncross decided by the
+                            reference price, ring full, write and read error responses,
+                            AW, W and AR stalls, B and R held back, feed backpressure,
+                            reset in traffic, APB access and gateway beat in the first
+                            cycle after reset
+``cg_sequencer``            tie, late frame and release on an idle-link bound, crossed      journal and release probe
+                            with a skew window of 0 and 10,000 ns
+``cg_report_backpressure``  each report port stalled by its receiver                        report ports
+==========================  ==============================================================  ==========================================
+
+A halt counts as sequenced between two messages in flight when it was
+released before the message ahead of it on the instrument was committed to
+the journal, and the message after it was released before the halt was
+committed. An uncross counts for a gap or the reference price when the book
+before the uncross, taken from the reference model, gives the journaled
+price and volume and has no order at that tick, or several ticks of equal
+volume and imbalance.
+
+The directed tests of ``dv/tests/cover.list`` hit the points that the other
+lists leave. They are listed below.
+
+=========================  ====================================================================
+Test                       Content
+=========================  ====================================================================
+top_cover_states           all 20 state changes on one path, with a new order, modify, cancel
+                           and mass cancel in every state
+top_cover_skew             ties, a late frame and idle-link releases at skew 0 and 10,000 ns,
+                           with heartbeats off
+top_cover_self_trade       each self-trade mode with an iceberg aggressor, an iceberg resting
+                           order and after a fill
+top_cover_rejects          modify rejects, cancel and mass cancel of a bad instrument, and
+                           the admin rejects
+top_cover_order_types      each order type with each time in force against a resting level
+=========================  ====================================================================
+
+The bins below are not defined, because no run can reach them:
+
+* ``RsnUnknownSession``, because such a frame is counted and gets no report,
+  and a duplicate session sequence number, which is dropped and counted,
+* ``RsnNoLiquidity``, which the specification lists but no rule produces,
+* report ports 16 to 31, which only the large corner has. Bins that exist only
+  outside the shipped builds are not counted.
+
+8.4 Results
+-----------
+
+The last run was made on the tree before the fix of ``top_cover_rejects``
+described below. ``scripts/run_tests --jobs 3`` ran every listed test with
+coverage on a shared 8-core machine under a load of 17 to 25, and ended with
+``406 passed, 0 failed`` and 4 known failing. ``scripts/coverage`` then
+merged the 406 passing runs in 37 s and ended with ``result: FAIL, 1 cover
+points are not hit``. The figures per unit are listed below.
+
+==================  ========================  ========================
+Unit                Lines                     Branches
+==================  ========================  ========================
+Auction             137 of 137 (100.0 %)      32 of 34 (94.1 %)
+Common cells        64 of 64 (100.0 %)        42 of 42 (100.0 %)
+Control             239 of 239 (100.0 %)      131 of 132 (99.2 %)
+Engine top          1 of 1 (100.0 %)          2 of 2 (100.0 %)
+Dispatcher          44 of 44 (100.0 %)        22 of 22 (100.0 %)
+Ingress             248 of 248 (100.0 %)      70 of 72 (97.2 %)
+Instrument          40 of 40 (100.0 %)        26 of 26 (100.0 %)
+Journal             220 of 222 (99.1 %)       128 of 130 (98.5 %)
+Ladder              21 of 21 (100.0 %)        4 of 4 (100.0 %)
+Matching core       817 of 817 (100.0 %)      456 of 462 (98.7 %)
+Order pool          89 of 89 (100.0 %)        72 of 72 (100.0 %)
+Report              229 of 229 (100.0 %)      88 of 88 (100.0 %)
+Risk                236 of 236 (100.0 %)      53 of 54 (98.1 %)
+Sequencer           94 of 94 (100.0 %)        60 of 60 (100.0 %)
+Total               2,479 of 2,481 (99.9 %)   1,186 of 1,200 (98.8 %)
+==================  ========================  ========================
+
+The line figure counts the lines of statements in procedural blocks, where
+Verilator places its line points. Continuous assignments carry no point, so
+their logic is seen only through the branches that use it, and toggle
+coverage is not measured. 197 of the 198 cover point bins were hit. The
+missed bin is ``inst_define_bad_field``: ``top_cover_rejects`` defined an
+instrument number equal to NumInstruments at the small build, which is
+rejected as a bad instrument. The test now redefines the last instrument
+with a tick size of 0. With the fix, the six tests of ``cover.list`` pass
+(``scripts/run_tests --tests '^top_cover_'``) and the bin is hit, but the
+whole suite was not run again, so ``make coverage`` has not passed and is not
+part of CI.
+
+The two lines not run are the replay reader's handling of an orphan result.
+The 14 branches not taken lie in the auction's nearest-tick clamps (2), a
+cancel-on-disconnect walk that emits nothing (1), the ingress token refill
+at a carry of the time and at a full bucket (2), the replay reader's orphan
+result and late sequence compare (2), the matching core's scheduler,
+outcome and level write (6), and the risk front end's wait for the order
+pool to settle (1).
 
 9 CI
 ====
@@ -461,9 +639,11 @@ folder.
 The five targets below run even when one before them has failed. ``formal``
 runs beside the others, because its longest proof keeps one core busy for
 several minutes, and the rest run one after another. ``.ci/run`` prints the
-time of each target and closes with one line ``N passed, N failed`` over
-all of them. It exits with a failure when any target fails or when one that
-should print a closing line prints none.
+wall-clock and CPU time of each target and of the whole run, and closes with
+one line ``N passed, N failed`` over all of them. The CPU time of a target
+covers every process it started and waited for. ``.ci/run`` exits with a
+failure when any target fails or when one that should print a closing line
+prints none.
 
 ==============  ==========================================================  ===================
 Target          Check                                                       Counted as
@@ -479,7 +659,8 @@ Target          Check                                                       Coun
 ==============  ==========================================================  ===================
 
 ``make coverage``, ``make mutants``, ``make model``, ``make synth`` and
-``make pnr`` run outside CI.
+``make pnr`` run outside CI. ``make coverage`` is to join CI after ``test``
+once it passes (section 8.4).
 
 9.2 Test Runner
 ---------------
@@ -502,7 +683,9 @@ the cycle watchdog of every testbench therefore fail it. A testbench prints
 ``TEST PASSED`` only after all its checks. A compile is stopped after
 1,800 s and a run after 600 s of wall-clock time, and either counts as a
 failure. The wall-clock and CPU time of every build and run are written to
-``logs/times.tsv`` in the build folder.
+``logs/times.tsv`` in the build folder, and the closing lines give the sums.
+Every binary is built with coverage counters and every run writes its
+coverage data (section 8.1). ``--no-coverage`` builds without them.
 
 9.3 Build Options
 -----------------
@@ -519,6 +702,9 @@ Option                             Reason
 ``--x-assign unique``
 ``OPT_FAST=-O0``                   unit testbenches, whose cost is nearly all in g++
 ``OPT_FAST=-O1``                   the top-level testbench ``tb_top``, whose runs are long
+``--coverage-line``,               line, branch and cover point data for ``make coverage``, with
+``--coverage-user``,               the line and branch counters limited to ``rtl/`` by the
+``crl_tb_cover.vlt``               configuration file
 =================================  ==================================================================
 
 The table below compares g++ optimization levels on the same seven builds
@@ -593,3 +779,26 @@ took 24 minutes 7 seconds and 135 CPU-minutes (``make test`` 862 s,
 while a single-unit synthesis ran beside it for part of the time, and
 ended with ``437 passed, 0 failed``. The figures above were not taken
 again per target.
+
+Since then every binary of ``make test`` carries coverage counters. The
+instrumented suite was measured with ``scripts/run_tests --jobs 3`` on the
+same machine under a load of 17 to 25, so its figures are upper bounds and
+not comparable with the table above. A run from an empty build folder was
+stopped after all 45 builds and 200 runs, and a second, complete run reused
+its unit builds. Together they give the figures below.
+
+============================  ===========  ===================================
+Part                          CPU (s)      Source
+============================  ===========  ===================================
+45 builds                     3,379        1,612 unit builds of the first run,
+                                           1,767 top-level builds of the second
+410 runs                      3,653        the second run
+============================  ===========  ===================================
+
+The second run took 45 min 47 s of wall time at three jobs. Built side by
+side under the same load, the small-corner ``tb_top`` took 221 s of CPU
+without counters and 208 to 270 s with them, and a ``top_random_8inst``
+seed 3.0 to 3.2 s without and 3.6 to 3.8 s with them, the cover points
+included. ``.ci/run`` prints the wall and CPU time of every target and of
+the whole run, but it was not run with the instrumented suite, so the CI
+total is not measured.
