@@ -2645,6 +2645,164 @@ module tb_crl_book #(
     expect_empty(1, SideSell);
   endtask
 
+  // Sweeps whose every fill takes the remaining quantity that the fill before
+  // it left in the context, with the next fill issued 4, 8 or 12 cycles later
+  // as 0, 1 or more messages of other instruments take the slots between
+  task automatic test_progress_sweep(int unsigned rounds);
+    stall_percent        = 0;
+    retire_delay_percent = 0;
+    open_instruments(NumTestInstruments, NumRateInstruments);
+    for (int unsigned round = 0; round < rounds; round++) begin
+      int unsigned total;
+      bit          side;
+      side  = round % 2;
+      total = 0;
+      for (int unsigned level = 0; level < 2 + round % 3; level++) begin
+        int unsigned tick;
+        tick = side ? MidTick + level : MidTick - level;
+        for (int unsigned index = 0; index < 1 + (round + level) % 3; index++) begin
+          int unsigned quantity;
+          quantity = 1 + $urandom_range(4);
+          if (Cfg.EnIceberg && (round + level + index) % 4 == 0) begin
+            release_message(new_order(0, 1 + index % 3, side, tick, 3 * quantity, OrdIceberg,
+                                      TifDay, 1'b0, quantity));
+            total += 3 * quantity;
+          end else begin
+            release_message(new_order(0, 1 + index % 3, side, tick, quantity));
+            total += quantity;
+          end
+        end
+      end
+      wait_idle();
+      release_message(new_order(0, 0, !side, 0, total - round % 3, OrdMarket, TifIoc));
+      filler(round % 4);
+      wait_idle();
+      check_book(0);
+      sweep_clean(0);
+    end
+  endtask
+
+  // A session mass cancel whose walk comes back to instrument 0 after 4 and
+  // after 8 cycles, each cancel there taking away the best level
+  task automatic test_walk_row(int unsigned rounds);
+    stall_percent        = 0;
+    retire_delay_percent = 0;
+    for (int unsigned round = 0; round < rounds; round++) begin
+      int unsigned depth;
+      bit          side;
+      side  = round % 2;
+      depth = 1;
+      for (int unsigned inst = 0; inst < NumTestInstruments; inst++) begin
+        release_message(new_order(inst, 2, side, side ? MidTick + 12 : MidTick - 12, 3));
+      end
+      for (int unsigned number = 0; number < 8; number++) begin
+        int unsigned inst;
+        inst = (number % 3 == 2 && NumTestInstruments > 1) ? 1 + round % (NumTestInstruments - 1) :
+                                                             0;
+        if (inst == 0) begin
+          release_message(new_order(0, 1, side, side ? MidTick + depth : MidTick - depth,
+                                    1 + $urandom_range(3)));
+          depth++;
+        end else begin
+          release_message(new_order(inst, 1, side, side ? MidTick + 8 : MidTick - 8, 2));
+        end
+      end
+      wait_idle();
+      release_message(mass_msg(1));
+      release_message(new_order(0, 3, !side, side ? MidTick - 2 : MidTick + 2, 1));
+      wait_idle();
+      for (int unsigned inst = 0; inst < NumTestInstruments; inst++) begin
+        check_book(inst);
+        expect_rows(inst);
+        sweep_clean(inst);
+      end
+    end
+  endtask
+
+  // Followers that keep their tick (two orders, or a lone iceberg that
+  // refills), move to the next occupied tick (a lone order), or switch from
+  // the bids to the asks in an admin sweep of the instrument
+  task automatic test_follow_tick(int unsigned rounds);
+    stall_percent        = 0;
+    retire_delay_percent = 0;
+    open_instruments(NumTestInstruments, NumRateInstruments);
+    for (int unsigned round = 0; round < rounds; round++) begin
+      int unsigned total;
+      int unsigned gap;
+      bit          side;
+      side  = round % 2;
+      gap   = 1 + round % 3;
+      total = 0;
+      for (int unsigned level = 0; level < 4; level++) begin
+        int unsigned tick;
+        int unsigned quantity;
+        tick     = side ? MidTick + level * gap : MidTick - level * gap;
+        quantity = 1 + $urandom_range(3);
+        unique case ((round + level) % 3)
+          0: begin
+            release_message(new_order(0, 1, side, tick, quantity));
+            total += quantity;
+          end
+          1: begin
+            if (Cfg.EnIceberg) begin
+              release_message(new_order(0, 2, side, tick, 3 * quantity, OrdIceberg, TifDay,
+                                        1'b0, quantity));
+              total += 3 * quantity;
+            end else begin
+              release_message(new_order(0, 2, side, tick, quantity));
+              total += quantity;
+            end
+          end
+          default: begin
+            release_message(new_order(0, 3, side, tick, quantity));
+            release_message(new_order(0, 1, side, tick, 2));
+            total += quantity + 2;
+          end
+        endcase
+      end
+      if (round % 3 == 2) begin
+        for (int unsigned level = 0; level < 3; level++) begin
+          release_message(new_order(0, 2, !side,
+                                    side ? MidTick - 1 - level * gap : MidTick + 1 + level * gap,
+                                    1 + level));
+        end
+        wait_idle();
+        release_message(mass_inst_msg(0, 0, 1'b1));
+      end else begin
+        wait_idle();
+        release_message(new_order(0, 0, !side, 0, total - round % 2, OrdMarket, TifIoc));
+      end
+      filler(round % 2);
+      wait_idle();
+      check_book(0);
+      expect_rows(0);
+      sweep_clean(0);
+    end
+  endtask
+
+  // An uncross at the reorder buffer head with single-op messages of other
+  // instruments behind it, so that scan step records and op records leave in
+  // neighbouring slots
+  task automatic test_record_scan_mix(int unsigned rounds);
+    stall_percent        = 0;
+    retire_delay_percent = 0;
+    open_instruments(NumTestInstruments, NumRateInstruments);
+    for (int unsigned round = 0; round < rounds; round++) begin
+      release_message(state_msg(1, StateCall));
+      for (int unsigned level = 0; level < 3 + round % 4; level++) begin
+        release_message(new_order(1, level % 4, SideBuy, MidTick + level, 2 + level));
+        release_message(new_order(1, (level + 1) % 4, SideSell, MidTick - level, 3 + round % 2));
+      end
+      wait_idle();
+      release_message(state_msg(1, StateContinuous));
+      filler(4 + round % 5);
+      wait_idle();
+      check_book(1);
+      expect_rows(1);
+      sweep_clean(1);
+    end
+  endtask
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("messages=%d", messages));
@@ -2735,6 +2893,10 @@ module tb_crl_book #(
       "bypass_mass":   test_bypass_mass_return(messages);
       "uncross_ice":   test_uncross_refill();
       "wide_level":    test_wide_level();
+      "progress_sweep": test_progress_sweep(messages);
+      "walk_row":      test_walk_row(messages);
+      "follow_tick":   test_follow_tick(messages);
+      "record_scan":   test_record_scan_mix(messages);
       default:         $fatal(1, "unknown test %s", test_name);
     endcase
     wait_idle();
