@@ -10,6 +10,34 @@ read_verilog $::env(CRL_UNIT_NETLIST)
 link_design $::env(CRL_UNIT_TOP)
 read_sdc $::env(CRL_UNIT_SDC)
 
+# ----------------------------------------------------------------------------
+# Flop-driven inputs
+# ----------------------------------------------------------------------------
+
+# The matching core takes the read data of the two-cycle book arrays and the
+# search results straight from a flop in the RAM wrapper or the search unit.
+# Those ports start at that flop's clock edge instead of taking 40 percent of
+# the period. The flop is the cell that Yosys maps the wrapper's register to.
+# OpenSTA's driving cell adds only the part of the clock-to-output delay that
+# grows with the load, so the input delay holds the rest, the 69 ps of the
+# slow-corner table at its smallest load and slew.
+set flop_cell DFFHQNx1_ASAP7_75t_R
+set flop_clock_to_output 69
+set flop_driven {}
+if {$::env(CRL_UNIT_TOP) eq "crl_match"} {
+  set flop_driven [get_ports -quiet {order_rdata_i* next_rdata_i* prev_rdata_i* level_rdata_i*
+    bitmap_read_data_i* ffs_low_found_i ffs_low_index_i* ffs_high_found_i ffs_high_index_i*}]
+}
+if {[llength $flop_driven] > 0} {
+  set_input_delay -clock clk_i -max $flop_clock_to_output $flop_driven
+  set_input_delay -clock clk_i -min $flop_clock_to_output $flop_driven
+  set_driving_cell -lib_cell $flop_cell -from_pin CLK -pin QN $flop_driven
+}
+set other_inputs [all_inputs]
+foreach port $flop_driven {
+  set other_inputs [lsearch -inline -all -not -exact $other_inputs $port]
+}
+
 set count $::env(CRL_UNIT_PATHS)
 set flops [all_registers -clock_pins]
 set macros [get_pins -quiet *u_macro/clk]
@@ -19,17 +47,23 @@ set ends [concat [all_registers -data_pins] [get_pins -quiet *u_macro/*_in*]]
 # Paths
 # ----------------------------------------------------------------------------
 
-# Unit ports carry the constraint file's 40 percent input and output delays,
-# which stand in for the neighbouring units. Internal paths are listed first
-# because they hold no such budget.
+# Other unit ports carry the constraint file's 40 percent input and output
+# delays, which stand in for the neighbouring units. Internal paths are listed
+# first because they hold no such budget.
 puts "== internal"
 report_checks -path_delay max -from [concat $flops $macros] -to $ends \
   -group_path_count $count -endpoint_path_count 1 -format end
 report_checks -path_delay max -from [concat $flops $macros] -to $ends -fields {fanout} -digits 0
+if {[llength $flop_driven] > 0} {
+  puts "== from RAM and search flops"
+  report_checks -path_delay max -from $flop_driven -to $ends \
+    -group_path_count $count -endpoint_path_count 1 -format end
+  report_checks -path_delay max -from $flop_driven -to $ends -fields {fanout} -digits 0
+}
 puts "== from inputs"
-report_checks -path_delay max -from [all_inputs] -to $ends \
+report_checks -path_delay max -from $other_inputs -to $ends \
   -group_path_count $count -endpoint_path_count 1 -format end
-report_checks -path_delay max -from [all_inputs] -to $ends -fields {fanout} -digits 0
+report_checks -path_delay max -from $other_inputs -to $ends -fields {fanout} -digits 0
 puts "== to outputs"
 report_checks -path_delay max -to [all_outputs] -group_path_count $count \
   -endpoint_path_count 1 -format end
