@@ -290,12 +290,13 @@ Module                     Function
 ``crl_match_pipe``         Stage registers c0 to c11, snoops and bypasses
 ``crl_match_resolve``      First-op resolution at c1
 ``crl_match_named``        Named-order check at c2
-``crl_match_follow``       Level tick of a speculative follower at c3
-``crl_match_exec``         Fill, self-trade and outcome arithmetic at c8
+``crl_match_follow``       Level tick of a speculative follower at c2
+``crl_match_exec``         Book write data, self-trade and outcome at c8
+``crl_match_account``      Progress sums and result record at c9
 ``crl_match_write``        Order, level, bitmap and link writes of an op
 ``crl_match_record``       Result record of an op
 ``crl_match_best``         New best bid and ask at c9
-``crl_match_ports``        RAM and instrument row requests at fixed offsets
+``crl_match_ports``        Request registers of the arrays and instrument rows
 ``crl_match_step``         Scan step entries, requests and outcome
 =========================  ===================================================
 
@@ -323,7 +324,7 @@ cycle unused.
 =====================================  =======  ==============================  ======  ============
 Array                                  Latency  Reads                           Writes  Residues
 =====================================  =======  ==============================  ======  ============
-Instrument dynamic row, book top row   1        c0, c2 for a walk cancel        c10     0, 2 / 2
+Instrument dynamic row, book top row   1        c0, c3 for a walk cancel        c10     0, 3 / 2
 Order data                             2        c0 named, c6 head or cursor     c9      0, 2 / 1
 Level next links                       2        c0 named, c6 next of c6 order   c9      0, 2 / 1
 Level prev links                       2        c0 named                        c9      0 / 1
@@ -337,9 +338,36 @@ A named op (cancel, modify, walk cancel) takes its slot from the message or
 from the walker and reads the order row and both links at c0. A fill,
 sweep, uncross fill or pre-scan step by order reads the head of its level,
 or the cursor order of the context, at c6. The walker hands over the slot
-alone, so a walk cancel reads its instrument rows at c2 with the instrument
-of its order row. The dynamic row and the top row have separate read and
-write ports, and the read offsets c0 and c2 differ modulo 4.
+alone, so a walk cancel reads its instrument rows at c3 with the instrument
+of its order row, which is registered at c2. The dynamic row and the top
+row have separate read and write ports, and the read offsets c0 and c3
+differ modulo 4.
+
+Every address, write data, request and write enable of these ports leaves a
+flop, because the address and data nets of a banked array fan out over the
+whole macro field. ``crl_match_ports`` forms each request from the op that
+enters the stage of the access at the next edge and registers it. The
+phase fixes the op that owns the next access of each port, so one register
+per port serves all its offsets. The registers are loaded as listed below.
+
+=====================================  =====================================
+Port                                   Loaded from (for the access at)
+=====================================  =====================================
+Order data, next links                 picked op (c0), bypassed head or
+                                       cursor slot at c5 (c6), write at c8
+                                       (c9)
+Prev links                             picked op (c0), write at c8 (c9)
+Level entries                          op at c2 (c3), scan step at c3 (c4),
+                                       c5 (c6) and c8 (c9), write at c8 (c9)
+Bitmap rows                            op at c1 (c2), named op at c2 (c3),
+                                       scan step at c3 (c4), write at c8 (c9)
+Instrument rows, read                  picked op (c0), walk cancel at c2 (c3)
+Instrument rows, write                 op at c9 (c10)
+=====================================  =====================================
+
+At 2,048 ticks a follower's level tick is the exception. Its predecessor's
+search result is registered only one cycle before the read, so the tick
+passes one AND-OR level after the flops (section 4.5.1, followers).
 
 The ops of a modify's new-order sequence resolve at c1, before a row read
 at c0 could return. The unlink op therefore copies the attributes that the
@@ -356,24 +384,29 @@ Cycle  Work
 c0     instrument rows read; named order row, next and prev link read
 c1     instrument rows arrive; a first op resolves its kind, side and tick
        (reject, pre-scan step, fill, place, remainder)
-c2     bitmap row read of the side in ``op_q[2]``
-c3     level entry read; a named op reads the bitmap row of its row's side
+c2     bitmap row read of the side in ``op_q[2]``; named check; a
+       follower's level tick chosen
+c3     level entry read; a named op reads the bitmap row of its row's side,
+       and a walk cancel its instrument rows
 c4     bitmap row arrives and enters both find-first-set units
 c5     level entry arrives and is bypassed (section 4.5.3); the head slot is
        loaded into the order and next port address registers
 c6     head order and its next link read; find-first-set result registered
        (512 ticks or fewer)
 c7     find-first-set result registered (more than 512 ticks)
-c8     head order and next link arrive; fill, refill and self-trade
-       arithmetic, outcome
-c9     order, link, level and bitmap writes; result record to the reorder
-       buffer; outcome register of the context set
-c10    instrument dynamic row and book top row written
+c8     head order and next link arrive; book write data, self-trade
+       action, outcome written to the context
+c9     order, link, level and bitmap writes; progress sums and result record
+       formed, sums written to the context
+c10    result record to the reorder buffer; instrument dynamic row and book
+       top row written
 c11    finish or park to the dispatcher
 =====  ========================================================================
 
-The order row and next link arrive at the start of c8, so every c8 sum
-that uses the row is formed in parallel with the compares that select it.
+The order row and next link arrive at the start of c8 from the wrapper's
+output register. Only what the writes at c9 and the outcome need is formed
+in c8, and every c8 sum that uses the row is formed in parallel with the
+compares that select it.
 The remaining quantity is compared with the head order's visible quantity,
 and for a decrement with its visible plus hidden quantity as one carry-save
 sum, and the new quantities are then chosen among the candidate sums. A
@@ -387,13 +420,23 @@ reached) instead of testing the written sums. Whether the op uses the row
 read at c6 or the row it holds since c2 is decoded from its kind at c7 and
 registered.
 
+The progress sums of the message (remaining and filled quantity, pre-scan
+sum, the counts of a scan, walk or sweep, the uncross volume left) and the
+result record are formed at c9, by a second instance of the write datapath
+in ``crl_match_account``. It works from the row, level entry, next link and
+progress before the op, all registered at c8, and writes the sums into the
+context at the end of c9. The outcome at c8 writes every other field of the
+progress, and the next kind, done and cursor, so the drop tests and the
+continuation cycles do not move. The first reader of the sums is the next
+op's c8, 4 cycles later at the earliest, and the park at c11.
+
 A named op's bitmap row arrives at c5 and its find-first-set runs from c6,
 with the result by c8 (512 ticks) or c9 (2,048 ticks), in time for its
 top-row write at c10. The find-first-set units take one input per cycle, so
 the c4 input of most ops and the c6 input of named ops and scan steps do not
-meet. The result record leaves at c9, except for a scan step, which emits it
-at c14. The two residues never meet, so at most one record leaves per
-cycle.
+meet. The result record leaves at c10. A scan step's record is ready at
+c14, which has the residue of c10, so it waits a cycle and leaves at c15.
+The two residues never meet, so at most one record leaves per cycle.
 
 The outcome of an op (its next op kind, the next tick, the remaining
 quantity) is computed at c8 and is known from c9. A continuation whose
@@ -404,15 +447,19 @@ the ticks of the next step from its find-first-set results at c10, so the
 next step is a known continuation 12 cycles after it.
 
 A speculative successor issued 4 cycles after its predecessor reads its
-level at c3, which is the predecessor's c7. Its tick comes through one 2:1
-mux and takes its side from the predecessor at issue. After a fill the
+level at c3, which is the predecessor's c7. Its tick is chosen at c2 and
+loaded into the level address register, and it takes its side from the
+predecessor at issue (the switch of an admin sweep to the asks is decided at
+c1). At 512 ticks or fewer the predecessor's search result is registered by
+its c6, in time for the choice. At 2,048 ticks it is registered only at the
+predecessor's c7, so the choice at c2 registers which source to take, and
+the tick at c3 is an AND-OR of the held tick and the two search results. After a fill the
 successor keeps the predecessor's tick when the predecessor's level entry
 (registered at its c5) has a count above 1 or nonzero hidden quantity,
 because the head order then leaves the front of the queue or refills in
 place. After a cancel kind (an admin sweep) it keeps the tick only when the
 count is above 1, because a cancel removes the order with its hidden
-quantity. Otherwise it takes the predecessor's find-first-set result, which
-is registered by the predecessor's c7 at every build. A pre-scan step by
+quantity. Otherwise it takes the predecessor's find-first-set result. A pre-scan step by
 level always takes the find-first-set tick, and a pre-scan step by order
 keeps the tick until its predecessor has read the last order of the level.
 The successor is dropped at its own c5 (the predecessor's c9), before any
@@ -442,8 +489,8 @@ never has more than three ops in flight.
 
 The core keeps three message contexts (``crl_match_sched``). A context
 holds the book message, the aggressor's attributes and the progress fields
-of ``crl_ctx_t``, and the youngest op of the message updates it at c8 with
-the kind of the next op. Each slot goes to the first ready candidate with
+of ``crl_ctx_t``. The youngest op of the message updates it at c8 with the
+kind of the next op and at c9 with the progress sums. Each slot goes to the first ready candidate with
 credit in this order:
 
 1. A continuation whose predecessor's outcome is known, which is 12 or more
@@ -454,9 +501,9 @@ credit in this order:
 3. A speculative continuation, 4 or 8 cycles after a fill, sweep, pre-scan
    or uncross-fill op, when nothing above is ready.
 
-A speculative op issued 4 cycles after its predecessor takes its tick at c3
-through one 2:1 mux, from the predecessor's level entry and find-first-set
-result at the predecessor's c7. One issued 8 cycles after takes its tick
+A speculative op issued 4 cycles after its predecessor takes its tick at c2,
+from the predecessor's level entry and find-first-set result, for its level
+read at c3. One issued 8 cycles after takes its tick
 from the context. The op is dropped before any write, at its c5 when issued
 4 cycles after and at its c1 when issued 8 cycles after (the predecessor's
 c9 in both cases), when the predecessor ended the message or chose another
@@ -483,8 +530,8 @@ so three contexts carry one single-op message per slot.
 
 The book pipeline's share of the latency budget (section 6) runs from the
 issue handshake in the pick cycle before c0 to the record written into the
-reorder buffer at the end of c9. For an order that fills one resting order
-this is 11 cycles, against an allocation of 14.
+reorder buffer at the end of c10. For an order that fills one resting order
+this is 12 cycles, against an allocation of 14.
 
 4.5.3 Bypasses
 ~~~~~~~~~~~~~~
@@ -493,7 +540,9 @@ Every op keeps a copy of its instrument's dynamic row and top row from its
 read to its write at c10. While in flight it snoops the write port, and a
 write to its instrument replaces the copy. Writes land in age order, so the
 copy ends as the youngest value. This covers a session mass cancel that
-comes back to an instrument and every continuation. A named op reads next
+comes back to an instrument and every continuation. A walk cancel captures
+its rows at c4. The ops issued 8 and 4 cycles before it write their rows at
+its c2, before the read, and at its c6, after the capture. A named op reads next
 and prev of its slot at c0, and the data arrives at c2. The ops issued 8
 and 4 cycles earlier write their links at c9, which is the reader's c1 and
 c5. From c1 to c7 the reader compares its slot with the link write
@@ -557,14 +606,17 @@ ahead of H2. W fills H1, and R is issued speculatively.
 Cycle  Event
 =====  =======================================================================
 5      W's level entry arrives (head H1, count 2)
-6      W reads H1 and next(H1) = H2
-7      R keeps tick 100, because W's entry has count 2, and reads level 100
-       (c3), which returns the old entry
-8      W fills 30, removes H1, sets head H2 and count 1, remaining 20
-9      W writes H1, the level and ``ResFill``. R's level data arrives (c5)
-       and the address compare selects W's write register, head H2
-10     R reads H2 and next(H2) (c6); H1's write has landed
-12     R fills 20 and ends the message
+6      W reads H1 and next(H1) = H2. R keeps tick 100 (c2), because W's
+       entry has count 2
+7      R reads level 100 (c3), which returns the old entry
+8      W fills 30, removes H1, sets head H2 and count 1
+9      W writes H1 and the level, and forms remaining 20 and ``ResFill``.
+       R's level data arrives (c5) and the address compare selects W's
+       write register, head H2
+10     W's record leaves. R reads H2 and next(H2) (c6); H1's write has
+       landed
+12     R fills 20 with the remaining quantity that W wrote at 9, and ends
+       the message
 =====  =======================================================================
 
 *Cancels of neighbours.* A session mass cancel walks X and then Y, which
@@ -595,12 +647,13 @@ Cycle  Event
        above 100
 5      W's level entry arrives with count 1 and no hidden quantity
 6      R reads the ask row (c2), which still has bit 100. W's result 101 is
-       registered (by 7 at 2,048 ticks)
-7      R takes the find-first-set tick through the 2:1 mux and reads level
-       101 (c3)
-9      W clears bit 100 and writes the order and ``ResFill``. R's row copy
-       takes W's row. R's search above 101 is unchanged
-10     W writes best ask 101. R's top copy snoops it (c6)
+       registered and R loads it into the level address register (at 2,048
+       ticks the result comes at 7 and R registers its source instead)
+7      R reads level 101 (c3)
+9      W clears bit 100 and writes the order. R's row copy takes W's row.
+       R's search above 101 is unchanged
+10     W's ``ResFill`` leaves and W writes best ask 101. R's top copy snoops
+       it (c6)
 =====  =======================================================================
 
 *Mass cancel back on an instrument.* A session mass cancel reaches X on A
@@ -612,10 +665,11 @@ Cycle  Event
 =====  =======================================================================
 8      Z reads its order row (c0)
 9      X clears bit 100 of A's bid row
-10     X writes best bid 99 while Z reads A's top row (c2) with the
-       instrument of its order row
-11     Z's top row arrives (c3) and takes X's write of the cycle before (best
-       bid 99). Z reads A's bid row (c3), which has the cleared bit
+10     X writes best bid 99. Z's order row has arrived (c2), and the
+       instrument row index register is loaded with its instrument
+11     Z reads A's top row (c3), which holds best bid 99, and A's bid row,
+       which has the cleared bit
+12     Z's top row arrives (c4) and is captured
 16     Z empties 99, and its search below 99 gives 98 (by 17 at 2,048 ticks)
 18     Z writes best bid 98 (c10), because its copy's best bid equals its
        own tick
@@ -632,9 +686,9 @@ Cycle  Event
 7      R keeps tick 100 and reads level 100 (c3)
 8      W fills 10 (V 50), refills I with 10 (hidden 30) and moves it to the
        tail: head J, tail I, next(J) = I, prev(I) = J
-9      W writes I, the links, the level and ``ResAuctionFill`` with
-       ``refill``. R's level entry takes W's write register (head J)
-10     R reads J and next(J) = I, which has landed
+9      W writes I, the links and the level, and forms ``ResAuctionFill``
+       with ``refill``. R's level entry takes W's write register (head J)
+10     W's record leaves. R reads J and next(J) = I, which has landed
 12     R fills 20 (V 30), removes J, head I, count 1, hidden 30
 13     The next uncross fill, issued at 8, keeps tick 100 because R's level
        entry had count 2, takes R's level write at its c5 and reads I again
@@ -739,7 +793,7 @@ the entries at c5, c6, c8 and c11, the context that the previous step left
 at c8 and the next ticks at c10. It adds the entries into the sums,
 compares the step's candidates with the best so far over c12 and c13, and
 returns the new sums and best at c14, where they are written into the
-context and the step emits ``ResStep``. The scan has
+context. The step's ``ResStep`` record leaves at c15. The scan has
 two passes, both walking from the two ends:
 
 1. The totals pass adds every bid into ``buy_total`` and every ask into

@@ -159,6 +159,8 @@ module crl_match #(
   crl_ctx_t                               update_prog;
   op_kind_e                               update_kind;
   logic                                   update_done;
+  logic                                   sums_valid;
+  crl_ctx_t                               sums_prog;
   logic                                   drop_valid;
   logic       [                1:0]       drop_count;
   logic                                   drop_late;
@@ -175,6 +177,7 @@ module crl_match #(
   ctx_index_t                             scan_ctx;
   crl_auction_ctx_t                       scan_auction;
   logic                                   scan_busy;
+  logic                                   step_done;
   crl_ctx_t                               step_prog;
   op_kind_e                               step_kind;
 
@@ -206,6 +209,9 @@ module crl_match #(
       .update_prog_i     (update_step ? step_prog : update_prog),
       .update_kind_i     (update_step ? step_kind : update_kind),
       .update_done_i     (update_done && !update_step),
+      .sums_valid_i      (sums_valid),
+      .sums_ctx_i        (op_q[9].ctx),
+      .sums_prog_i       (sums_prog),
       .drop_valid_i      (drop_valid),
       .drop_ctx_i        (op_q[5].ctx),
       .drop_count_i      (drop_count),
@@ -218,7 +224,7 @@ module crl_match #(
       .scan_valid_i      (scan_valid),
       .scan_ctx_i        (scan_ctx),
       .scan_auction_i    (scan_auction),
-      .scan_busy_i       (scan_busy),
+      .scan_busy_i       (scan_busy || step_done),
       .op_valid_o        (sched_valid),
       .op_ctx_o          (sched_ctx),
       .op_kind_o         (sched_kind),
@@ -307,13 +313,12 @@ module crl_match #(
   logic                               pipe_ffs_valid;
   logic                               pipe_result_valid;
   crl_rob_result_t                    pipe_result;
+  op_t             [    LastStage:0]  op_next;
   logic            [Cfg.NumTicks-1:0] bid_row5;
   logic            [Cfg.NumTicks-1:0] bitmap_wdata9;
-  crl_side_e                          side2;
-  logic            [       TickW-1:0] tick3;
   logic                               reads_order6;
-  logic                               named_ok2;
-  logic            [       InstW-1:0] named_instrument2;
+  logic                               search_low3;
+  logic                               search_high3;
   logic                               dyn_write;
   crl_inst_dyn_t                      dyn_write_data;
 
@@ -349,19 +354,20 @@ module crl_match #(
       .ffs_high_found_i   (ffs_high_found_i),
       .ffs_high_index_i   (ffs_high_index_i),
       .op_o               (op_q),
+      .op_next_o          (op_next),
       .bid_row5_o         (bid_row5),
       .bitmap_wdata9_o    (bitmap_wdata9),
-      .side2_o            (side2),
-      .tick3_o            (tick3),
       .reads_order6_o     (reads_order6),
-      .named_ok2_o        (named_ok2),
-      .named_instrument2_o(named_instrument2),
+      .search_low3_o      (search_low3),
+      .search_high3_o     (search_high3),
       .drop_valid_o       (drop_valid),
       .drop_count_o       (drop_count),
       .drop_late_o        (drop_late),
       .update_prog_o      (update_prog),
       .update_kind_o      (update_kind),
       .update_done_o      (update_done),
+      .sums_valid_o       (sums_valid),
+      .sums_prog_o        (sums_prog),
       .result_valid_o     (pipe_result_valid),
       .result_o           (pipe_result)
   );
@@ -378,19 +384,19 @@ module crl_match #(
   ) u_ports (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .op0_i              (op_q[0]),
-      .op2_i              (op_q[2]),
-      .op3_i              (op_q[3]),
-      .op4_i              (op_q[4]),
-      .op6_i              (op_q[6]),
-      .op9_i              (op_q[9]),
-      .op10_i             (op_q[10]),
-      .side2_i            (side2),
-      .tick3_i            (tick3),
+      .op0_i              (op_next[0]),
+      .op2_i              (op_next[2]),
+      .op3_i              (op_next[3]),
+      .op4_i              (op_next[4]),
+      .op6_i              (op_next[6]),
+      .op9_i              (op_next[9]),
+      .op10_i             (op_next[10]),
       .reads_order6_i     (reads_order6),
       .bitmap_wdata9_i    (bitmap_wdata9),
-      .named_ok2_i        (named_ok2),
-      .named_instrument2_i(named_instrument2),
+      .search_low3_i      (search_low3),
+      .search_high3_i     (search_high3),
+      .ffs_low_index_i    (ffs_low_index_i),
+      .ffs_high_index_i   (ffs_high_index_i),
       .ctx_i              (ctx),
       .dyn_read_o         (dyn_read_o),
       .dyn_read_index_o   (dyn_read_index_o),
@@ -430,7 +436,8 @@ module crl_match #(
   // Auction scan steps
   // ==========================================================================
 
-  logic            step_done;
+  logic            step_ready;
+  crl_rob_result_t step_ready_result;
   crl_rob_result_t step_result;
 
   crl_match_step #(
@@ -473,9 +480,27 @@ module crl_match #(
       .scan_ctx_o              (scan_ctx),
       .scan_o                  (scan_auction),
       .busy_o                  (scan_busy),
-      .result_o                (step_result),
-      .result_valid_o          (step_done)
+      .result_o                (step_ready_result),
+      .result_valid_o          (step_ready)
   );
+
+  // A scan step's record is ready at c14, which has the residue of the c10
+  // records of other ops, so it waits one cycle and leaves at c15
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_done <= 1'b0;
+    end else begin
+      step_done <= step_ready;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    step_result <= step_ready_result;
+  end
+  // Only the stages that own a port phase load the request registers
+  logic unused_op_next;
+  assign unused_op_next = ^{op_next[1], op_next[5], op_next[7], op_next[8], op_next[11]};
+
   // The search units answer at a fixed latency, so their valid flags are not read
   logic unused_ffs_valid;
   assign unused_ffs_valid = ^{ffs_low_valid_i, ffs_high_valid_i};
@@ -490,7 +515,7 @@ module crl_match #(
     ffs_low_valid_o  = pipe_ffs_valid;
     ffs_high_valid_o = pipe_ffs_valid;
 
-    // Records leave at c9, and a scan step's at c14, so they never meet
+    // Records leave at c10, and a scan step's at c15, so they never meet
     result_valid_o   = pipe_result_valid || step_done;
     result_o         = step_done ? step_result : pipe_result;
   end

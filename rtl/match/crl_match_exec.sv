@@ -1,6 +1,6 @@
 // ============================================================================
 // crl_match_exec.sv
-// Fill, self-trade and uncross arithmetic of an op at c8
+// Book write data and outcome of an op at c8
 // ============================================================================
 
 module crl_match_exec #(
@@ -27,8 +27,12 @@ module crl_match_exec #(
     output crl_match_pkg::op_kind_e update_kind_o,
     output logic                    update_done_o,
 
-    output logic                 result_valid_o,
-    output crl_pkg::crl_result_t result_o
+    // Inputs of the fill datapath and the compares, for the sums at c9
+    output crl_match_pkg::op_t                      account_op_o,
+    output logic                [crl_pkg::SlotW-1:0] account_next_o,
+    output logic                                    used_up_o,
+    output logic                                    cross_spent_o,
+    output logic                                    scan_reached_o
 );
 
   import crl_pkg::*;
@@ -121,7 +125,14 @@ module crl_match_exec #(
               (row8.stp_group == op_i.agg.stp_group);
   end
 
+  // Progress before this op. A first op carries its own from c1.
+  crl_ctx_t prog8;
+
+  assign prog8 = op_i.from_head ? op_i.prog : ctx_i.prog;
+
   op_t                     op_written;
+  logic                    unused_result_valid;
+  crl_result_t             unused_result;
   logic                    order_write8;
   logic        [SlotW-1:0] order_addr8;
   crl_order_t              order_wdata8;
@@ -146,24 +157,58 @@ module crl_match_exec #(
       .bitmap_write_o(bitmap_write8),
       .bitmap_wdata_o(bitmap_wdata_o),
       .scan_reached_o(scan_reached8),
-      .result_valid_o(result_valid_o),
-      .result_o      (result_o)
+      .result_valid_o(unused_result_valid),
+      .result_o      (unused_result)
   );
 
+  // The progress sums are formed at c9 from registered terms. The outcome
+  // here sees the progress before the op and takes its flags from the
+  // compares.
+  op_t  op_decided;
+  logic scan_more8;
+
+  assign scan_more8 = (op_i.at_head ? QtyW'(op_i.level.count) : prog8.count) != QtyW'(1);
+
+  always_comb begin
+    op_decided                        = op_written;
+    op_decided.prog.remaining         = prog8.remaining;
+    op_decided.prog.filled            = prog8.filled;
+    op_decided.prog.scan_sum          = prog8.scan_sum;
+    op_decided.prog.count             = prog8.count;
+    op_decided.prog.auction.buy_total = prog8.auction.buy_total;
+  end
+
   crl_match_outcome u_outcome (
-      .op_i         (op_written),
-      .ctx_i        (ctx_i),
+      .op_i          (op_decided),
+      .ctx_i         (ctx_i),
       .scan_reached_i(scan_reached8),
+      .scan_more_i   (scan_more8),
       .used_up_i     (used_up8),
       .cross_spent_i (cross_spent8),
-      .update_prog_o(update_prog_o),
-      .update_kind_o(update_kind_o),
-      .update_done_o(update_done_o)
+      .update_prog_o (update_prog_o),
+      .update_kind_o (update_kind_o),
+      .update_done_o (update_done_o)
   );
+
+  // The account stage recomputes the sums from the same inputs, so it takes
+  // the op as it entered the datapath here with its progress before the op
+  always_comb begin
+    account_op_o           = op8;
+    account_op_o.prog      = prog8;
+    account_op_o.from_head = 1'b1;
+  end
+
+  logic unused_result_fields;
+  assign unused_result_fields = ^{unused_result_valid, unused_result};
+
+  assign account_next_o = next_rdata_i;
+  assign used_up_o      = used_up8;
+  assign cross_spent_o  = cross_spent8;
+  assign scan_reached_o = scan_reached8;
 
   // The order and level fields carry the write data from here on
   always_comb begin
-    op_o            = op_written;
+    op_o            = op_decided;
     op_o.row        = order_wdata8;
     op_o.level      = level_wdata8;
     op_o.order_we   = order_write8;
@@ -176,21 +221,6 @@ module crl_match_exec #(
   a_row_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       op_i.valid |-> row_read8_q == searches_row(op_i.kind));
-
-  a_fill_used_up :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      op_i.valid && op_i.kind == OpFill |->
-      used_up8 == (action8 == ActAggressor || op_written.prog.remaining == '0));
-
-  a_cross_spent :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      op_i.valid && op_i.kind == OpCross |->
-      cross_spent8 == (op_written.prog.auction.buy_total == '0));
-
-  a_scan_reached :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      op_i.valid && op_i.kind == OpScan |->
-      scan_reached8 == (op_written.prog.scan_sum == op_i.agg.needed));
 `endif
 
 endmodule

@@ -1,13 +1,17 @@
 // ============================================================================
 // crl_match_follow.sv
-// Level tick of a follower op at c3
+// Level tick of a follower op at c2
 // ============================================================================
 
 module crl_match_follow (
     input  crl_match_pkg::op_t                       op_i,
     input  crl_match_pkg::op_t                       pred_i,
     input  crl_match_pkg::ctx_t                      pred_ctx_i,
-    output logic                [crl_pkg::TickW-1:0] tick_o
+    output logic                [crl_pkg::TickW-1:0] tick_o,
+
+    // The tick comes from the predecessor's search, the low unit or the high
+    output logic search_o,
+    output logic low_o
 );
 
   import crl_pkg::*;
@@ -20,8 +24,8 @@ module crl_match_follow (
   logic             keep_tick;
   logic [TickW-1:0] next_tick;
 
-  assign next_tick = (pred_i.side == SideSell || pred_i.kind == OpSweep) ? pred_i.low_tick :
-                     pred_i.high_tick;
+  assign low_o     = pred_i.side == SideSell || pred_i.kind == OpSweep;
+  assign next_tick = low_o ? pred_i.low_tick : pred_i.high_tick;
 
   always_comb begin
     unique case (pred_i.kind)
@@ -40,7 +44,8 @@ module crl_match_follow (
   end
 
   always_comb begin
-    tick_o = op_i.tick;
+    tick_o   = op_i.tick;
+    search_o = op_i.follows && op_i.side == pred_i.side && !keep_tick;
     if (op_i.follows) begin
       if (op_i.side != pred_i.side) begin
         tick_o = pred_i.top.ask_tick;

@@ -7,6 +7,7 @@ module crl_match_outcome (
     input crl_match_pkg::op_t  op_i,
     input crl_match_pkg::ctx_t ctx_i,
     input logic                scan_reached_i,
+    input logic                scan_more_i,
     input logic                used_up_i,
     input logic                cross_spent_i,
 
@@ -66,8 +67,7 @@ module crl_match_outcome (
           update_kind_o = OpHead;
         end else if (op8.prog.flags[FlagScanStop]) begin
           update_kind_o = OpScanEnd;
-        end else if (op8.agg.stp_mode != StpNone && op8.agg.stp_group != '0 &&
-                     op8.prog.count != '0) begin
+        end else if (op8.agg.stp_mode != StpNone && op8.agg.stp_group != '0 && scan_more_i) begin
           update_kind_o = OpScan;
           update_prog_o.cursor_slot = op8.next_slot;
           update_prog_o.flags[FlagLevelStart] = 1'b0;

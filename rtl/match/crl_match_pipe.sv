@@ -43,25 +43,27 @@ module crl_match_pipe #(
     input  logic                      ffs_high_found_i,
     input  logic [crl_pkg::TickW-1:0] ffs_high_index_i,
 
-    // Stage registers and the choices that the array requests need
+    // Stage registers, the values entering them, and the choices that the
+    // array requests of the next cycle need
     output crl_match_pkg::op_t [crl_match_pkg::LastStage:0] op_o,
+    output crl_match_pkg::op_t [crl_match_pkg::LastStage:0] op_next_o,
     output logic               [          Cfg.NumTicks-1:0] bid_row5_o,
     output logic               [          Cfg.NumTicks-1:0] bitmap_wdata9_o,
-    output crl_pkg::crl_side_e                              side2_o,
-    output logic               [        crl_pkg::TickW-1:0] tick3_o,
     output logic                                            reads_order6_o,
-    output logic                                            named_ok2_o,
-    output logic               [        crl_pkg::InstW-1:0] named_instrument2_o,
+    output logic                                            search_low3_o,
+    output logic                                            search_high3_o,
 
     // Follower drops
     output logic       drop_valid_o,
     output logic [1:0] drop_count_o,
     output logic       drop_late_o,
 
-    // Outcome at c8 and result record at c9
+    // Outcome at c8, progress sums at c9 and result record at c10
     output crl_pkg::crl_ctx_t        update_prog_o,
     output crl_match_pkg::op_kind_e  update_kind_o,
     output logic                     update_done_o,
+    output logic                     sums_valid_o,
+    output crl_pkg::crl_ctx_t        sums_prog_o,
     output logic                     result_valid_o,
     output crl_pkg::crl_rob_result_t result_o
 );
@@ -113,6 +115,8 @@ module crl_match_pipe #(
   logic drop_close;
   logic drop_late;
   logic drop_younger;
+  logic to_sells1;
+  op_t  op_d7;
 
   // ==========================================================================
   // Snoops
@@ -245,6 +249,9 @@ module crl_match_pipe #(
 
   always_comb begin
     op_d2 = snoop_links(op_resolved);
+    if (to_sells1) begin
+      op_d2.side = SideSell;
+    end
     if (drop_late || drop_younger) begin
       op_d2.valid = 1'b0;
     end
@@ -255,23 +262,15 @@ module crl_match_pipe #(
   // ==========================================================================
 
   op_t        op_c2;
+  op_t        op_named;
   op_t        op_d3;
   logic       named_ok;
   crl_order_t row2;
-
-  // A sweep that empties the best bid has cancelled every bid, so its
-  // follower moves on to the best ask.
-  logic to_sells2;
-
-  assign to_sells2 = op_q[2].follows && op_q[2].kind == OpSweep && op_q[6].side == SideBuy &&
-                     !op_q[6].find && op_q[6].level.count == LevelCountW'(1) &&
-                     op_q[6].top.bid_valid && op_q[6].tick == op_q[6].top.bid_tick;
 
   always_comb begin
     op_c2 = op_q[2];
     if (!op_q[2].next_hit) op_c2.next_slot = next_rdata_i;
     if (!op_q[2].prev_hit) op_c2.prev_slot = prev_rdata_i;
-    if (to_sells2) op_c2.side = SideSell;
     op_c2 = snoop(snoop_links(op_c2), 1'b0);
   end
 
@@ -281,30 +280,70 @@ module crl_match_pipe #(
       .op_i         (op_c2),
       .ctx_i        (ctx_i[op_q[2].ctx]),
       .order_rdata_i(order_rdata_i),
-      .op_o         (op_d3),
+      .op_o         (op_named),
       .named_ok_o   (named_ok),
       .row_o        (row2)
   );
 
+  // The level tick of a follower issued 4 cycles after its predecessor is
+  // chosen here, a cycle ahead of its read. The predecessor is at c6, and its
+  // search result is in by now at 512 ticks or fewer.
+  op_t              pred6;
+  logic [TickW-1:0] follow_tick;
+  logic             follow_search;
+  logic             follow_low;
+
+  assign pred6 = op_d7;
+
+  crl_match_follow u_follow (
+      .op_i      (op_named),
+      .pred_i    (pred6),
+      .pred_ctx_i(ctx_i[op_q[6].ctx]),
+      .tick_o    (follow_tick),
+      .search_o  (follow_search),
+      .low_o     (follow_low)
+  );
+
+  logic search_low3;
+  logic search_high3;
+
+  always_comb begin
+    op_d3        = op_named;
+    search_low3  = 1'b0;
+    search_high3 = 1'b0;
+    if (FfsRowDone <= 6 || !follow_search) begin
+      op_d3.tick = follow_tick;
+    end else begin
+      search_low3  = follow_low;
+      search_high3 = !follow_low;
+    end
+  end
+
   // ==========================================================================
-  // c3: level tick of a follower
+  // c3: search result of a follower at 2,048 ticks
   // ==========================================================================
 
-  op_t              pred7;
+  logic             search_low_q;
+  logic             search_high_q;
   logic [TickW-1:0] tick3;
   op_t              op_d4;
 
-  assign pred7 = with_ffs(op_q[7], 7);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      search_low_q  <= 1'b0;
+      search_high_q <= 1'b0;
+    end else begin
+      search_low_q  <= search_low3;
+      search_high_q <= search_high3;
+    end
+  end
 
-  crl_match_follow u_follow (
-      .op_i      (op_q[3]),
-      .pred_i    (pred7),
-      .pred_ctx_i(ctx_i[op_q[7].ctx]),
-      .tick_o    (tick3)
-  );
+  assign tick3 = ({TickW{!(search_low_q || search_high_q)}} & op_q[3].tick) |
+                 ({TickW{search_low_q}} & ffs_low_index_i) |
+                 ({TickW{search_high_q}} & ffs_high_index_i);
 
   always_comb begin
-    op_d4      = snoop_links(snoop(op_q[3], op_q[3].kind == OpWalk));
+    op_d4      = snoop_links(snoop(op_q[3], 1'b0));
     op_d4.tick = tick3;
   end
 
@@ -316,8 +355,10 @@ module crl_match_pipe #(
   bits_t bits_q [5:9];
   bits_t bits5;
 
+  // A walk cancel reads its instrument rows at c3 with the instrument of its
+  // order row, and they arrive here
   always_comb begin
-    op_d5 = snoop_links(snoop(op_q[4], 1'b0));
+    op_d5 = snoop_links(snoop(op_q[4], op_q[4].kind == OpWalk));
   end
 
   // ==========================================================================
@@ -357,6 +398,12 @@ module crl_match_pipe #(
                       (op_q[5].kind inside {OpSweep, OpCross} &&
                        ctx5.prog.flags[FlagSideSell] != (op_q[5].side == SideSell)));
 
+  // A sweep that empties the best bid has cancelled every bid, so its
+  // follower, at c1 now, moves on to the best ask
+  assign to_sells1 = op_q[1].follows && op_q[1].kind == OpSweep && op_d6.side == SideBuy &&
+                     !op_d6.find && op_d6.level.count == LevelCountW'(1) &&
+                     op_d6.top.bid_valid && op_d6.tick == op_d6.top.bid_tick;
+
   always_comb begin
     op_d6        = snoop_links(snoop(op_q[5], 1'b0));
     op_d6.level  = level5;
@@ -374,14 +421,14 @@ module crl_match_pipe #(
   // c6 and c7: head order read, named search
   // ==========================================================================
 
-  op_t  op_d7;
   op_t  op_d8;
   logic reads_order6;
 
-  assign reads_order6 = op_q[6].valid && !op_q[6].find &&
-                        ((op_q[6].kind inside {OpFill, OpSweep, OpCross}) ||
-                         (op_q[6].kind == OpScan &&
-                          op_q[6].agg.stp_mode != StpNone && op_q[6].agg.stp_group != '0));
+  // Computed for the op entering c6, because the request is registered
+  assign reads_order6 = op_d6.valid && !op_d6.find &&
+                        ((op_d6.kind inside {OpFill, OpSweep, OpCross}) ||
+                         (op_d6.kind == OpScan &&
+                          op_d6.agg.stp_mode != StpNone && op_d6.agg.stp_group != '0));
 
   always_comb begin
     op_d7 = snoop_links(snoop(with_ffs(op_q[6], 6), 1'b0));
@@ -422,15 +469,18 @@ module crl_match_pipe #(
   end
 
   // ==========================================================================
-  // c8: head order data, fill and self-trade arithmetic, writes, outcome
+  // c8: head order data, book write data, outcome
   // ==========================================================================
 
   ctx_t        ctx8;
   op_t         op_exec;
   op_t         op_d9;
   bits_t       bitmap_wdata8;
-  logic        has_result8;
-  crl_result_t result8;
+  op_t         account_op8;
+  logic [SlotW-1:0] account_next8;
+  logic        used_up8;
+  logic        cross_spent8;
+  logic        scan_reached8;
 
   assign ctx8 = ctx_i[op_q[8].ctx];
 
@@ -450,21 +500,52 @@ module crl_match_pipe #(
       .update_prog_o (update_prog_o),
       .update_kind_o (update_kind_o),
       .update_done_o (update_done_o),
-      .result_valid_o(has_result8),
-      .result_o      (result8)
+      .account_op_o  (account_op8),
+      .account_next_o(account_next8),
+      .used_up_o     (used_up8),
+      .cross_spent_o (cross_spent8),
+      .scan_reached_o(scan_reached8)
   );
 
   assign op_d9 = snoop(op_exec, 1'b0);
+
+  // ==========================================================================
+  // c9: progress sums and result record
+  // ==========================================================================
+
+  ctx_t        ctx9;
+  logic        has_result9;
+  crl_result_t result9;
+
+  assign ctx9 = ctx_i[op_q[9].ctx];
+
+  crl_match_account #(
+      .Cfg(Cfg)
+  ) u_account (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .op8_i          (account_op8),
+      .next8_i        (account_next8),
+      .used_up8_i     (used_up8),
+      .cross_spent8_i (cross_spent8),
+      .scan_reached8_i(scan_reached8),
+      .outcome8_i     (update_prog_o),
+      .ctx9_i         (ctx9),
+      .sums_valid_o   (sums_valid_o),
+      .sums_prog_o    (sums_prog_o),
+      .result_valid_o (has_result9),
+      .result_o       (result9)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       result_valid_o <= 1'b0;
       result_o       <= '0;
     end else begin
-      result_valid_o <= op_q[8].valid && has_result8;
-      if (has_result8) begin
-        result_o.rob_index <= ctx8.msg.rob_index;
-        result_o.result    <= result8;
+      result_valid_o <= op_q[9].valid && has_result9;
+      if (has_result9) begin
+        result_o.rob_index <= ctx9.msg.rob_index;
+        result_o.result    <= result9;
       end
     end
   end
@@ -529,20 +610,33 @@ module crl_match_pipe #(
     end
   end
 
-  assign bid_row5_o          = bits_q[5];
-  assign bitmap_wdata9_o     = bits_q[9];
-  assign side2_o             = op_c2.side;
-  assign tick3_o             = tick3;
-  assign reads_order6_o      = reads_order6;
-  assign named_ok2_o         = named_ok;
-  assign named_instrument2_o = row2.instrument;
+  always_comb begin
+    op_next_o[0]  = op0;
+    op_next_o[1]  = snoop(op_q[0], 1'b0);
+    op_next_o[2]  = op_d2;
+    op_next_o[3]  = op_d3;
+    op_next_o[4]  = op_d4;
+    op_next_o[5]  = op_d5;
+    op_next_o[6]  = op_d6;
+    op_next_o[7]  = op_d7;
+    op_next_o[8]  = op_d8;
+    op_next_o[9]  = op_d9;
+    op_next_o[10] = op_d10;
+    op_next_o[11] = op_q[10];
+  end
+
+  assign bid_row5_o      = bits_q[5];
+  assign bitmap_wdata9_o = bitmap_wdata8;
+  assign reads_order6_o  = reads_order6;
+  assign search_low3_o   = search_low3;
+  assign search_high3_o  = search_high3;
   assign drop_valid_o        = drop_close;
   assign drop_count_o        = drop_younger ? 2'd2 : 2'd1;
   assign drop_late_o         = drop_late && !drop_younger;
 
   // Fields of the wide structs that the stages here do not read
   logic unused_fields;
-  assign unused_fields = ^{pick_context_i, ctx5, row2};
+  assign unused_fields = ^{pick_context_i, ctx5, row2, named_ok};
 
   // ==========================================================================
   // Assertions

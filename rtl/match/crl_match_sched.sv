@@ -31,6 +31,11 @@ module crl_match_sched #(
     input crl_match_pkg::op_kind_e                           update_kind_i,
     input logic                                              update_done_i,
 
+    // Progress sums at c9
+    input logic                                              sums_valid_i,
+    input logic                    [crl_match_pkg::CtxW-1:0] sums_ctx_i,
+    input crl_pkg::crl_ctx_t                                 sums_prog_i,
+
     // Speculative ops dropped, with the younger ops of their message
     input logic                           drop_valid_i,
     input logic [crl_match_pkg::CtxW-1:0] drop_ctx_i,
@@ -370,6 +375,12 @@ module crl_match_sched #(
         ctx_q[update_ctx_i].next_kind <= update_kind_i;
         ctx_q[update_ctx_i].known     <= !update_done_i;
         ctx_q[update_ctx_i].done      <= update_done_i;
+      end
+
+      // Progress sums at c9. No other op is at c8 or c10 in this cycle, and
+      // the outcome of c8 wrote the same values to every other field.
+      if (sums_valid_i) begin
+        ctx_q[sums_ctx_i].prog <= sums_prog_i;
       end
 
       // Dropped speculative ops give their places back
