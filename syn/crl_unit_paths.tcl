@@ -28,6 +28,13 @@ if {$::env(CRL_UNIT_TOP) eq "crl_match"} {
   set flop_driven [get_ports -quiet {order_rdata_i* next_rdata_i* prev_rdata_i* level_rdata_i*
     bitmap_read_data_i* ffs_low_found_i ffs_low_index_i* ffs_high_found_i ffs_high_index_i*}]
 }
+
+# The ladder's level and bitmap requests leave the core's request registers
+if {$::env(CRL_UNIT_TOP) eq "crl_ladder"} {
+  set flop_driven [get_ports -quiet {level_req_i level_we_i level_row_i* level_tick_i*
+    level_wdata_i* bitmap_read_i bitmap_read_row_i* bitmap_write_i bitmap_write_row_i*
+    bitmap_write_data_i*}]
+}
 if {[llength $flop_driven] > 0} {
   set_input_delay -clock clk_i -max $flop_clock_to_output $flop_driven
   set_input_delay -clock clk_i -min $flop_clock_to_output $flop_driven
@@ -55,7 +62,7 @@ report_checks -path_delay max -from [concat $flops $macros] -to $ends \
   -group_path_count $count -endpoint_path_count 1 -format end
 report_checks -path_delay max -from [concat $flops $macros] -to $ends -fields {fanout} -digits 0
 if {[llength $flop_driven] > 0} {
-  puts "== from RAM and search flops"
+  puts "== from flop-driven inputs"
   report_checks -path_delay max -from $flop_driven -to $ends \
     -group_path_count $count -endpoint_path_count 1 -format end
   report_checks -path_delay max -from $flop_driven -to $ends -fields {fanout} -digits 0
