@@ -29,16 +29,27 @@ if {$::env(CRL_UNIT_TOP) eq "crl_match"} {
     bitmap_read_data_i* ffs_low_found_i ffs_low_index_i* ffs_high_found_i ffs_high_index_i*}]
 }
 
-# The ladder's level and bitmap requests leave the core's request registers
-if {$::env(CRL_UNIT_TOP) eq "crl_ladder"} {
-  set flop_driven [get_ports -quiet {level_req_i level_we_i level_row_i* level_tick_i*
-    level_wdata_i* bitmap_read_i bitmap_read_row_i* bitmap_write_i bitmap_write_row_i*
-    bitmap_write_data_i*}]
-}
 if {[llength $flop_driven] > 0} {
   set_input_delay -clock clk_i -max $flop_clock_to_output $flop_driven
   set_input_delay -clock clk_i -min $flop_clock_to_output $flop_driven
   set_driving_cell -lib_cell $flop_cell -from_pin CLK -pin QN $flop_driven
+}
+
+# The ladder's level and bitmap requests leave the core's request registers.
+# These nets reach the macro pins without the buffer tree that placement
+# builds, so a flop driver would time an unbuffered net of several hundred
+# loads. They take the flop's delay with an ideal driver instead, and the
+# tree itself is left to the full-size flow.
+set request_ports {}
+if {$::env(CRL_UNIT_TOP) eq "crl_ladder"} {
+  set request_ports [get_ports -quiet {level_req_i level_we_i level_row_i* level_tick_i*
+    level_wdata_i* bitmap_read_i bitmap_read_row_i* bitmap_write_i bitmap_write_row_i*
+    bitmap_write_data_i*}]
+}
+if {[llength $request_ports] > 0} {
+  set_input_delay -clock clk_i -max $flop_clock_to_output $request_ports
+  set_input_delay -clock clk_i -min $flop_clock_to_output $request_ports
+  set flop_driven [concat $flop_driven $request_ports]
 }
 set other_inputs [all_inputs]
 foreach port $flop_driven {
