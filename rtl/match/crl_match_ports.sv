@@ -185,6 +185,7 @@ module crl_match_ports #(
   logic             search_low_q;
   logic             search_high_q;
   logic [TickW-1:0] level_tick_q;
+  logic [  InstW:0] bitmap_row_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -226,10 +227,14 @@ module crl_match_ports #(
     level_row_o         <= level_row;
     level_tick_q        <= level_tick;
     level_wdata_o       <= op9_i.level;
-    bitmap_read_row_o   <= bitmap_read_row;
-    bitmap_write_row_o  <= bitmap_write_row;
+    bitmap_row_q        <= bitmap_write ? bitmap_write_row : bitmap_read_row;
     bitmap_write_data_o <= bitmap_wdata9_i;
   end
+
+  // A read and a write of the bitmap never share a cycle, so one register
+  // drives both row ports and the ladder's read or write choice folds away.
+  assign bitmap_read_row_o  = bitmap_row_q;
+  assign bitmap_write_row_o = bitmap_row_q;
 
   assign level_tick_o = ({TickW{!(search_low_q || search_high_q)}} & level_tick_q) |
                         ({TickW{search_low_q}} & ffs_low_index_i) |
