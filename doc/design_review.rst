@@ -440,10 +440,16 @@ the terms of section 1.
        pointer chase across a macro field.
      - medium
      - Session next and prev links are two arrays with two-cycle reads. The
-       walker owns the next array except for one write per unlink and walks
-       at 2 cycles per visited entry.
-     - book_mass_session_gap1, book_mass_session_gap3
-     - covered in part: book_mass_session_gap1 passes at 4.00 cycles per order, and book_mass_session_gap3 fails at 6.44 (known issue). The split two-cycle session links are not built in this release, because a first build took 8 cycles to retire a fill that frees a resting order on a list, which halved the rate of single-fill aggressors (top_review_p1), so the one-cycle pointer chase remains (section 4, C5)
+       walker reads in every other cycle and visits one entry every 2
+       cycles. Retire list passes take the cycles between, read at c0 and
+       write at c2, with a bypass by address from the pass issued one cycle
+       ahead.
+     - book_mass_session_gap1, book_mass_session_gap3,
+       book_session_fill_neighbours, book_session_walk_unlinked,
+       book_session_cancel_pairs, book_session_place_cancel, top_review_p1
+     - covered, passes (2.00 cycles per visited order, which is 4.00 per
+       cancelled order with one foreign order between and 8.00 with three,
+       a known issue; top_review_p1 4.00 at three builds)
    * - T11
      - Bids 99 x 10, 100 x 20, 101 x 100 and asks 99 x 100, 101 x 10: the
        evaluation pass kept two of the four running sums it needs, so the
@@ -482,14 +488,16 @@ README's known issues.
        3,682 ps of logic at the default build against 1,876 ps.
      - serious
      - The fill, place, unlink and pre-scan sums are formed in parallel from
-       the row, a level total changes by carry-select on its low 34 bits,
-       the decrement compare is one carry-save sum read by its sign, and the
-       row select is registered at c7: 1,755 ps of logic by the same mapping
-       (1,563 ps at the lean build). Forming the level write data at c9 from
-       registered terms is the remaining step and is not built.
-     - every book and top-level test (behaviour), make synth (timing, not
-       rerun after the change)
-     - open
+       the row, and the row select is registered at c7. c8 now forms only
+       the book write data, the self-trade action and the outcome. The
+       progress sums and the result record moved to a c9 stage
+       (``crl_match_account``), so records leave at c10 and scan step
+       records at c15. No RAM offset moved.
+     - every book and top-level test (behaviour), ``syn/run unit match``
+       (timing)
+     - open: ``syn/run unit match`` gives -96 ps register to register, on
+       the path from the order row through the used-up and pre-scan
+       compares and the next-kind choice into the context (row B2)
    * - C2
      - The search masks ahead of the find-first-set were formed as a
        subtract across the 512-bit row, 3,534 ps for the pair of a scan step.
@@ -515,21 +523,29 @@ README's known issues.
        hundreds of macros, and no wrapper registers the address at the root
        of its tree.
      - serious
-     - Load one address register per port one cycle ahead from the fixed
-       owner of each phase, and register the follower's tick choice at c2.
-       Not built in this release.
-     - make synth
-     - open
+     - Every order, link, level, bitmap and instrument row request, address
+       and write data leaves a register loaded one cycle ahead. The
+       follower's tick is chosen and registered at c2, and a walk cancel
+       reads its instrument rows at c3 from a register. One register drives
+       both bitmap row ports, so the ladder's read or write choice folds
+       away. At 2,048 ticks the follower's tick passes one AND-OR level
+       after its registers.
+     - book_follow_tick, book_follow_tick_large, book_walk_row and every
+       book and top-level test, ``syn/run unit ladder``
+     - fixed (``syn/run unit ladder`` +726 ps without the buffer tree of the
+       request nets; ``make synth`` not rerun)
    * - C5
      - The session walker addresses the session links with their own read
        data, one link per cycle through a 32:1 row mux, the pattern of row
        T1.
      - medium
-     - The split two-cycle session links of row T10, with the order and
-       contra passes of one retire beat overlapped so that the retire rate
-       holds. Not built in this release.
-     - book_mass_session_gap3, make synth
-     - open
+     - The session-list arrays are read with two cycles of latency, and the
+       walker addresses a next link from the registered data of its
+       previous read, one read every 2 cycles. Retire passes are pipelined
+       with a bypass by address (Corella-ME Architecture, section 4.5.6).
+     - book_session tests, book_mass_session_gap1, book_mass_session_gap3,
+       top_review_p1, top_review_p1_default, top_review_p1_large
+     - fixed (``make synth`` not rerun)
    * - C6
      - The lean build generated the scan step datapath, although no
        message of that build can start a scan.
@@ -570,3 +586,114 @@ README's known issues.
      - none, because such a level needs about 2^18 orders of the largest
        quantity at one tick, which no test can hold
      - fixed, not covered
+
+5 Timing Closure Changes
+========================
+
+Three changes made for the clock were reviewed as plans before they were
+built, by a reviewer who had only the requirements and the plans: the
+registered take of the issue offer in the dispatcher, the split of the
+core's c8 stage with registered RAM ports, and the session lists on
+two-cycle arrays with pipelined retire passes. No fault could be shown in
+the dispatcher change. The findings on the other two are rows Q1 to Q3.
+The built RTL of the core and the order pool was then read against the
+plans, with cycles worked by hand and no simulation, and its findings are
+rows B1 to B6.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 36 8 31 14 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - Q1
+     - An admin mass cancel removes a lone iceberg at bid 100 (next bid
+       101). The plan's tick rule kept tick 100 because the level had hidden
+       quantity, so the follower was dropped at its c5 and the next cancel
+       issued 12 cycles after the first instead of 4.
+     - minor
+     - After a cancel kind the follower keeps its tick only when the level
+       count is above one, as before the change. The choice moved from c3
+       to c2 unchanged.
+     - book_follow_tick, book_follow_tick_large,
+       top_mass_cancel_icebergs_rate
+     - covered, passes
+   * - Q2
+     - A crossing modify's fill beat with a linked aggressor is taken, its
+       probe issues and frees both queue entries, two more beats are taken,
+       and the aggressor's pass comes back as a fourth task for three
+       entries, so a slot is lost or stays on its session list.
+     - serious
+     - The aggressor's entry stays counted from the beat's acceptance until
+       the probe's c2, where it is dropped or issued from its own register.
+       The assertion ``a_queue_entries`` checks the count.
+     - book_session_modify_contra
+     - covered, passes
+   * - Q3
+     - A session mass cancel of one instrument with three orders of another
+       instrument between two cancelled ones visits four entries per
+       cancelled order at 2 cycles each, 8 cycles per cancelled order
+       against 6.44 before.
+     - medium
+     - None. The mass-cancel figure counts the orders that the walk visits
+       (Corella-ME Architecture, section 6), and the walk visits one every
+       2 cycles. The cost per cancelled order is listed as a known issue.
+     - book_mass_session_gap1, book_mass_session_gap3
+     - covered, passes (2.00 cycles per visited order, 8.00 per cancelled
+       order at three foreign orders)
+   * - B1
+     - The core loaded separate bitmap read and write row registers, and
+       the ladder chose between them and then the start-up walk row, so
+       every bitmap access passed two 2:1 muxes before the macro field.
+     - medium
+     - One register drives both bitmap row ports, so the ladder's choice
+       folds away and only the walk mux remains.
+     - every book and top-level test
+     - fixed
+   * - B2
+     - The pre-scan's reached flag at c8 is still a sum of five terms (sum,
+       visible, hidden, carried and the needed quantity) behind the
+       context and count selects, and it feeds the next-kind choice into
+       the context register. ``syn/run unit match`` reports -96 ps register
+       to register on this path.
+     - medium
+     - Keep the pre-scan slacks per context, formed at c9, so that c8 adds
+       only the visible and hidden quantity. Not built.
+     - ``syn/run unit match``
+     - open
+   * - B3
+     - The assertion ``a_search_select_one`` of the core's ports cannot
+       fail, because both select flags come from one signal.
+     - minor
+     - Compare the level tick driven at c3 with the pipeline's own tick.
+       Not built.
+     - none
+     - open
+   * - B4
+     - The plan's assertion that no walker read of a next link meets a list
+       pass writing that link in the next cycle is missing, so the barrier
+       argument that the walker needs no bypass is not checked.
+     - medium
+     - Add the assertion in ``crl_order_pool_session``. Not built.
+     - none
+     - open
+   * - B5
+     - The walker's two new assertions hold by construction, because both
+       reads are gated by the flag they test.
+     - minor
+     - Compare the walker's phase with the pool's walker phase. Not built.
+     - none
+     - open
+   * - B6
+     - A retire beat with no pool task waits one cycle behind a fill beat
+       whose probe is in flight, although the plan takes such beats at
+       once.
+     - minor
+     - None. The beat costs one cycle of the retire path and no task is
+       lost.
+     - top_review_p1 (4.00 at three builds)
+     - covered, passes
