@@ -3,12 +3,22 @@
 # Reduced-size build for place and route
 # ============================================================================
 
-CRL_BUILD = small
+CRL_BUILD  = small
+CRL_CONFIG = CfgSmall
+CRL_UNITS  =
 
 include $(dir $(lastword $(MAKEFILE_LIST)))crl_flow.mk
 
+# syn/run sets CRL_UNIT to lay out one unit of the build alone
+CRL_UNIT ?=
+ifeq ($(CRL_UNIT),)
 export DESIGN_NAME          = crl_$(CRL_BUILD)
-export DESIGN_NICKNAME      = crl_$(CRL_BUILD)
+else
+export DESIGN_NAME          = crl_$(CRL_UNIT)
+export VERILOG_TOP_PARAMS   = Cfg crl_pkg::$(CRL_CONFIG)
+endif
+
+export DESIGN_NICKNAME      = $(DESIGN_NAME)
 export CORE_UTILIZATION     = 30
 export PLACE_DENSITY        = 0.55
 export NUM_CORES           ?= 2
