@@ -59,5 +59,19 @@ pnr:
 	$(call require,syn/run)
 	syn/run pnr
 
+# ----------------------------------------------------------------------------
+# Netlist checks outside CI
+# ----------------------------------------------------------------------------
+
+.PHONY: netlist-test netlist-reset
+
+netlist-test:
+	$(call require,scripts/netlist_test)
+	scripts/netlist_test test
+
+netlist-reset:
+	$(call require,scripts/netlist_test)
+	scripts/netlist_test reset
+
 clean:
 	rm -rf build
