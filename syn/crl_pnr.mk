@@ -3,9 +3,15 @@
 # Reduced-size build for place and route
 # ============================================================================
 
-CRL_BUILD  = small
-CRL_CONFIG = CfgSmall
-CRL_UNITS  =
+# The minimum-range build, the smallest of the tested ranges, is laid out
+# one unit at a time. At the default build the matching core alone has
+# 162,875 cells after synthesis (make synth), and its 32-bit price and
+# quantity datapaths keep their width at every size, so the whole engine
+# cannot be placed and routed in one run. The engine glue between the units
+# is not laid out.
+CRL_BUILD  = min
+CRL_CONFIG = CfgMin
+CRL_UNITS  = ingress sequencer risk instrument dispatch match order_pool ladder auction journal report control
 
 include $(dir $(lastword $(MAKEFILE_LIST)))crl_flow.mk
 
