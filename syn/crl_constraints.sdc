@@ -25,10 +25,21 @@ create_clock -name clk_i -period $clock_period [get_ports clk_i]
 set timed_inputs [all_inputs]
 set timed_inputs [lsearch -inline -all -not -exact $timed_inputs [get_ports clk_i]]
 
-set_input_delay  -clock clk_i -max $input_max_delay  $timed_inputs
-set_input_delay  -clock clk_i -min $input_min_delay  $timed_inputs
-set_output_delay -clock clk_i -max $output_max_delay [all_outputs]
-set_output_delay -clock clk_i -min $output_min_delay [all_outputs]
+# Port delays count from the clock at a register of the block, because the
+# logic on the other side of a port hangs off the same clock tree. After
+# clock tree synthesis an input then arrives with the tree's insertion
+# delay, and hold repair does not pad every input path by that delay. Before
+# the tree exists the clock is ideal and this is the same as the port.
+set reference [list]
+set clock_pins [all_registers -edge_triggered -clock_pins]
+if { [llength $clock_pins] != 0 } {
+  set reference [list -reference_pin [lindex $clock_pins 0]]
+}
+
+set_input_delay  -clock clk_i -max $input_max_delay  {*}$reference $timed_inputs
+set_input_delay  -clock clk_i -min $input_min_delay  {*}$reference $timed_inputs
+set_output_delay -clock clk_i -max $output_max_delay {*}$reference [all_outputs]
+set_output_delay -clock clk_i -min $output_min_delay {*}$reference [all_outputs]
 
 # ----------------------------------------------------------------------------
 # Exceptions
