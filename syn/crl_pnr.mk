@@ -3,12 +3,11 @@
 # Reduced-size build for place and route
 # ============================================================================
 
-# The minimum-range build, the smallest of the tested ranges, is laid out
-# one unit at a time. At the default build the matching core alone has
-# 162,875 cells after synthesis (make synth), and its 32-bit price and
-# quantity datapaths keep their width at every size, so the whole engine
-# cannot be placed and routed in one run. The engine glue between the units
-# is not laid out.
+# The minimum-range build, the smallest of the tested ranges, has 414,814
+# standard cells after synthesis (syn/run synth min), so it is laid out one
+# unit at a time. Its largest units are the matching core (88,347 cells),
+# the journal (64,371) and risk (63,011). The engine glue between the units
+# (77 cells) is not laid out.
 CRL_BUILD  = min
 CRL_CONFIG = CfgMin
 CRL_UNITS  = ingress sequencer risk instrument dispatch match order_pool ladder auction journal report control
