@@ -1,16 +1,35 @@
 # ============================================================================
 # crl_pnr.mk
-# Small corner build for place and route
+# Reduced-size build for place and route
 # ============================================================================
 
-CRL_BUILD = small
+# The minimum-range build, the smallest of the tested ranges, has 414,814
+# standard cells after synthesis (syn/run synth min), so it is laid out one
+# unit at a time. Its largest units are the matching core (88,347 cells),
+# the journal (64,371) and risk (63,011). The engine glue between the units
+# (77 cells) is not laid out.
+CRL_BUILD  = min
+CRL_CONFIG = CfgMin
+CRL_UNITS  = ingress sequencer risk instrument dispatch match order_pool ladder auction journal report control
 
 include $(dir $(lastword $(MAKEFILE_LIST)))crl_flow.mk
 
-export DESIGN_NAME       = crl_small
-export DESIGN_NICKNAME   = crl_small
-export CORE_UTILIZATION  = 30
-export PLACE_DENSITY     = 0.55
+# syn/run sets CRL_UNIT to lay out one unit of the build alone
+CRL_UNIT ?=
+ifeq ($(CRL_UNIT),)
+export DESIGN_NAME          = crl_$(CRL_BUILD)
+else
+export DESIGN_NAME          = crl_$(CRL_UNIT)
+export VERILOG_TOP_PARAMS   = Cfg crl_pkg::$(CRL_CONFIG)
+endif
+
+export DESIGN_NICKNAME      = $(DESIGN_NAME)
+export CORE_UTILIZATION     = 30
+export PLACE_DENSITY        = 0.55
+export NUM_CORES           ?= 2
 
 # Reset recovery and removal are timed from clock tree synthesis on
-export PRE_CTS_TCL       = $(CRL_ROOT)/syn/crl_reset_timing.tcl
+export PRE_CTS_TCL          = $(CRL_ROOT)/syn/crl_reset_timing.tcl
+
+# Slack per corner, reset checks and unrouted nets for syn/run
+export POST_FINAL_REPORT_TCL = $(CRL_ROOT)/syn/crl_signoff_report.tcl
