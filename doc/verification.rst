@@ -123,8 +123,8 @@ every assertion holds are always followed by one on which they hold again.
 ===  =========================================  =====================  ==================  ===========================  ===========================
 No.  Property                                   Unit                   Folder              Proof                        Simulation test
 ===  =========================================  =====================  ==================  ===========================  ===========================
-1    The sequencer releases in (timestamp,      ``crl_sequencer``      ``release_order``   bounded, depth 16            formal_release_order
-     rank) order
+1    The sequencer releases in (timestamp,      ``crl_sequencer``      ``release_order``   unbounded by parts,          formal_release_order
+     rank) order                                                                           k-induction of length 2
 2    The free list never holds a slot twice     ``crl_order_pool``     ``free_list``       unbounded, PDR               formal_free_list
 3    The scoreboard never has two messages      ``crl_dispatch``       ``scoreboard``      unbounded, PDR               formal_scoreboard
      issued or parked on one instrument
@@ -147,27 +147,82 @@ and its state in the stand-in of the matching core, describes the results
 waiting in the pass-through queue by their ordinals, and relates the
 retire register to the journal copy.
 
-The release order proof is bounded. Its wrapper holds invariants of the same
-kind over every place that holds or will hold an entry (the queued rows of
-each port, the floor below which a port will never queue again, and the
-buffer of every merge node): each node's buffer and bound lie at or below
-every element under the node, queued stamps rise by age, the registered
-compare halves agree with the stamps they stand for, and the released key
-lies at or below every element. Only the simulation test asserts them. With
-them the bounded proof reached depth 7 in 100 s and slowed by about four
-times per step, so it checks the release order alone. Proofs by k-induction
-over them were stopped without a result after 3 to 20 minutes per try: over
-the whole sequencer with Yices and Bitwuzla at lengths 1 to 4, at full width
-and with every stamp restricted to 256 values, and over one port queue alone
-with Yices, Bitwuzla and Boolector. PDR on the sequencer without invariants
-and on one port queue did not finish either.
+The release order is proved in parts, because no engine finished on the
+whole sequencer. Every slot of the merge tree (the head of a port queue or
+the buffer of a merge node) shows a head, its stamp, its rank and a bound to
+its parent, and only the parent pops it. The key of an entry is its
+(timestamp, rank) pair. Each slot must keep the three terms of the slot
+contract given below.
 
-Depth 16 is not complete. A port takes an entry at most every other cycle
-through its compare stage, so no port queue of eight entries fills within 16
-cycles of reset, and states with full queues or more than a few releases are
-not reached. The simulation test has the queue of port 0 full in 8,244 and
-8,481 of its 20,000 cycles on its two seeds, with every invariant asserted,
-which is evidence and not proof.
+=====  ======================================================================
+Term   Rule
+=====  ======================================================================
+Hold   A head stays, with its stamp and rank, until the parent pops it
+Order  No head has a key below the key of the last head popped from the slot
+Bound  No head lies below the largest bound the slot showed while empty
+=====  ======================================================================
+
+The four checks in the folder are listed below. The node and port wrappers
+hold their own invariants, which are proved with the contract.
+
+===============================  ======================  ===============================  ===============================  ===========================
+File and task                    Unit                    Assumed                          Asserted                         Engine
+===============================  ======================  ===============================  ===============================  ===========================
+``release_port.sby``             ``crl_sequencer_port``  The idle bound never falls, and  The contract, and every head     k-induction of length 2,
+                                 at port 0               a pop comes only with a head     carries the rank of port 0 at    Bitwuzla
+                                                                                          its stamp
+``release_node.sby``             ``crl_sequencer_node``  Both children keep the           The contract towards the         k-induction of length 2,
+                                                         contract and are empty with a    parent, and a child is popped    Bitwuzla
+                                                         zero bound in reset, and the     only with a head
+                                                         parent pops only a full buffer
+``release_order.sby``, ``idle``  ``crl_sequencer``       Time never wraps                 The idle bound and the idle      k-induction of length 2,
+                                                                                          input of the control port never  Yices
+                                                                                          fall
+``release_order.sby``, ``bmc``   ``crl_sequencer``       Time never wraps                 The rank tables of the three     bounded, depth 16, abc bmc3
+                                                                                          ports equal the table of the
+                                                                                          property, and releases leave in
+                                                                                          key order
+===============================  ======================  ===============================  ===============================  ===========================
+
+The parts compose as follows. Node 1 merges port 1 and the control port,
+and node 0, the root, merges node 1 and port 0. The ports take the idle
+bound of the sequencer and the control port takes the delayed time, and the
+``idle`` task shows that neither falls, so the port proof applies to each
+queue. Both children of node 1 then keep the contract, so node 1 does, and
+then both children of node 0 do, so the root does. A child is popped only
+with a head, which the port proof assumes and the node proof asserts. The
+order term at the root means that the root pops in key order. The root pops
+only when the release register is free, and every pop loads the stamp and
+port of the root head into that register, which holds them until they are
+taken. Releases therefore leave in the order of the root pops. The property
+ranks a release by its stamp and port with its own table, and the rank table
+check compares constants, so depth 16 covers it in full.
+
+Two steps of this argument were not run as proofs. The port proof runs at
+port 0 only. The port parameter selects nothing but the constant rank table,
+and inside one port equal stamps carry equal ranks, so ports 1 and 2 are
+covered by reading the RTL, not by a run. The link from the root pops to the
+releases is read from the release logic of ``crl_sequencer`` and is checked
+for the first 16 cycles by the bounded task.
+
+The simulation test asserts the three contract terms and the pop rule on all
+five slots of the assembled tree, next to the invariants of the bounded
+wrapper. The hold term is checked there against registered copies of the
+heads, because a check with ``|=>`` and ``$stable`` on the hierarchical
+references failed in Verilator on heads that the registered check shows
+held. The cover tasks of the node and port files reach a second pop within
+5 and 6 cycles.
+
+Earlier tries on the whole sequencer did not finish. The bounded proof with
+the invariants of the bounded wrapper reached depth 7 in 100 s and slowed by
+about four times per step, so that wrapper asserts its invariants in
+simulation only. Proofs by k-induction over them were stopped without a
+result after 3 to 20 minutes per try, with Yices and Bitwuzla at lengths 1
+to 4, at full width and with every stamp restricted to 256 values, and over
+one port queue alone with Yices, Bitwuzla and Boolector. PDR on the
+sequencer and on one port queue did not finish either, nor did PDR on the
+sequencer with time and port stamps held below 16, which was stopped after
+12 minutes.
 
 The link port proof reads only the ports of ``crl_order_pool`` and holds
 every input of the pool other than the next-link port idle. It covers the

@@ -479,6 +479,48 @@ module crl_formal_release_order #(
     end
   end
 
+  // A 64-bit nanosecond count does not wrap in service, so the proof rules
+  // the wrap out to keep time_i from falling.
+  always_comb begin
+    assume (time_q + 64'(time_step_i) >= time_q);
+  end
+
+`ifdef IDLE_BOUND
+  logic [63:0] idle_last_q;
+  logic [63:0] control_idle_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_last_q         <= '0;
+      control_idle_last_q <= '0;
+    end else begin
+      idle_last_q         <= u_sequencer.idle_bound_q;
+      control_idle_last_q <= u_sequencer.time_history_q[2];
+    end
+  end
+
+  // Idle bounds given to the ports never fall
+  always_comb begin
+    if (rst_ni) begin
+      a_idle_ok : assert (idle_ok);
+      a_idle_grows : assert (idle_last_q <= u_sequencer.idle_bound_q);
+      a_control_idle_grows : assert (control_idle_last_q <= u_sequencer.time_history_q[2]);
+    end
+  end
+`else
+  // The ranks carried through the tree are the ranks of the property
+  logic tables_agree;
+
+  always_comb begin
+    tables_agree = 1'b1;
+    for (int unsigned code = 0; code < StampCodes; code++) begin
+      tables_agree &= u_sequencer.gen_port[0].u_port.RankTable[code] == RankTable[0][code] &&
+                      u_sequencer.gen_port[1].u_port.RankTable[code] == RankTable[1][code] &&
+                      u_sequencer.gen_port[2].u_port.RankTable[code] == RankTable[2][code];
+    end
+    a_rank_tables : assert (tables_agree);
+  end
+
   always_comb begin
     if (rst_ni && released) begin
       a_release_in_order : assert (in_order);
@@ -489,6 +531,7 @@ module crl_formal_release_order #(
     c_second_release : cover (rst_ni && released && have_last_q);
     c_tie : cover (rst_ni && released && have_last_q && release_stamp == last_release_stamp_q);
   end
+`endif
 `else
   a_ports :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &port_ok);
@@ -501,6 +544,71 @@ module crl_formal_release_order #(
 
   a_release_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) released |-> in_order);
+
+  // Slot contract of the node and port proofs, on every slot of the tree
+  localparam int unsigned NumSlots = 2 * NumInputs - 1;
+
+  logic [NumSlots-1:0]            held_valid_q;
+  logic [NumSlots-1:0][     63:0] held_stamp_q;
+  logic [NumSlots-1:0][PortW-1:0] held_rank_q;
+  logic [NumSlots-1:0][     63:0] empty_bound_q;
+  logic [NumSlots-1:0]            have_pop_q;
+  logic [NumSlots-1:0][     63:0] pop_stamp_q;
+  logic [NumSlots-1:0][PortW-1:0] pop_rank_q;
+
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_slot_contract
+    logic             valid;
+    logic [     63:0] stamp;
+    logic [PortW-1:0] rank;
+    logic [     63:0] bound;
+    logic             pop;
+
+    assign valid = u_sequencer.slot_valid[slot];
+    assign stamp = u_sequencer.slot_stamp[slot];
+    assign rank  = u_sequencer.slot_rank[slot];
+    assign bound = u_sequencer.slot_bound[slot];
+    assign pop   = u_sequencer.slot_pop[slot];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        held_valid_q[slot]  <= 1'b0;
+        held_stamp_q[slot]  <= '0;
+        held_rank_q[slot]   <= '0;
+        empty_bound_q[slot] <= '0;
+        have_pop_q[slot]    <= 1'b0;
+        pop_stamp_q[slot]   <= '0;
+        pop_rank_q[slot]    <= '0;
+      end else begin
+        held_valid_q[slot] <= valid && !pop;
+        held_stamp_q[slot] <= stamp;
+        held_rank_q[slot]  <= rank;
+        if (!valid && bound > empty_bound_q[slot]) begin
+          empty_bound_q[slot] <= bound;
+        end
+        if (pop) begin
+          have_pop_q[slot]  <= 1'b1;
+          pop_stamp_q[slot] <= stamp;
+          pop_rank_q[slot]  <= rank;
+        end
+      end
+    end
+
+    // The hold is checked against registered copies, because the heads
+    // are read through hierarchical references.
+    a_slot_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        held_valid_q[slot] |-> valid && stamp == held_stamp_q[slot] && rank == held_rank_q[slot]);
+
+    a_slot_pop_has_head :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> valid);
+
+    a_slot_in_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        valid && have_pop_q[slot] |-> key_le(pop_stamp_q[slot], pop_rank_q[slot], stamp, rank));
+
+    a_slot_above_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) valid |-> empty_bound_q[slot] <= stamp);
+  end
 `endif
 
 endmodule

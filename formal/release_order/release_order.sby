@@ -6,19 +6,24 @@
 [tasks]
 bmc
 cover
+idle
 
 [options]
 bmc: mode bmc
 bmc: depth 16
 cover: mode cover
 cover: depth 16
+idle: mode prove
+idle: depth 2
 
 [engines]
 bmc: abc bmc3
 cover: smtbmc yices
+idle: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL --top crl_formal_release_order crl_pkg.sv crl_fifo.sv crl_ram_1r1w.sv crl_sequencer_port.sv crl_sequencer_node.sv crl_sequencer.sv crl_formal_release_order.sv
+~idle: read_slang -D SYNTHESIS -D FORMAL --top crl_formal_release_order crl_pkg.sv crl_fifo.sv crl_ram_1r1w.sv crl_sequencer_port.sv crl_sequencer_node.sv crl_sequencer.sv crl_formal_release_order.sv
+idle: read_slang -D SYNTHESIS -D FORMAL -D IDLE_BOUND --top crl_formal_release_order crl_pkg.sv crl_fifo.sv crl_ram_1r1w.sv crl_sequencer_port.sv crl_sequencer_node.sv crl_sequencer.sv crl_formal_release_order.sv
 prep -flatten -top crl_formal_release_order
 memory_map
 opt -fast
