@@ -162,15 +162,17 @@ Order  No head has a key below the key of the last head popped from the slot
 Bound  No head lies below the largest bound the slot showed while empty
 =====  ======================================================================
 
-The four checks in the folder are listed below. The node and port wrappers
-hold their own invariants, which are proved with the contract.
+The checks in the folder are listed below. The port proof runs once for each
+of the three ports (``Port`` 0 to 2), because each port has its own rank
+table. The node and port wrappers hold their own invariants, which are
+proved with the contract.
 
 ===============================  ======================  ===============================  ===============================  ===========================
 File and task                    Unit                    Assumed                          Asserted                         Engine
 ===============================  ======================  ===============================  ===============================  ===========================
-``release_port.sby``             ``crl_sequencer_port``  The idle bound never falls, and  The contract, and every head     k-induction of length 2,
-                                 at port 0               a pop comes only with a head     carries the rank of port 0 at    Bitwuzla
-                                                                                          its stamp
+``release_port0.sby``,           ``crl_sequencer_port``  The idle bound never falls, and  The contract, and every head     k-induction of length 2,
+``release_port1.sby``,                                   a pop comes only with a head     carries the rank of its port at  Bitwuzla
+``release_port2.sby``                                                                     its stamp
 ``release_node.sby``             ``crl_sequencer_node``  Both children keep the           The contract towards the         k-induction of length 2,
                                                          contract and are empty with a    parent, and a child is popped    Bitwuzla
                                                          zero bound in reset, and the     only with a head
@@ -184,26 +186,25 @@ File and task                    Unit                    Assumed                
                                                                                           key order
 ===============================  ======================  ===============================  ===============================  ===========================
 
-The parts compose as follows. Node 1 merges port 1 and the control port,
-and node 0, the root, merges node 1 and port 0. The ports take the idle
-bound of the sequencer and the control port takes the delayed time, and the
-``idle`` task shows that neither falls, so the port proof applies to each
-queue. Both children of node 1 then keep the contract, so node 1 does, and
-then both children of node 0 do, so the root does. A child is popped only
-with a head, which the port proof assumes and the node proof asserts. The
-order term at the root means that the root pops in key order. The root pops
-only when the release register is free, and every pop loads the stamp and
-port of the root head into that register, which holds them until they are
-taken. Releases therefore leave in the order of the root pops. The property
-ranks a release by its stamp and port with its own table, and the rank table
-check compares constants, so depth 16 covers it in full.
+The parts compose as follows. Node 1 merges port 1 and the control port, and
+node 0, the root, merges node 1 and port 0. The ports take the idle bound of
+the sequencer and the control port takes the delayed time, and the ``idle``
+task shows that neither falls, so the port proofs apply to the three queues.
+Both children of node 1 then keep the contract, so node 1 does, and then
+both children of node 0 do, so the root does. A child is popped only with a
+head, which the port proof assumes and the node proof asserts. The order
+term at the root means that the root pops in key order. The root pops only
+when the release register is free, and every pop loads the stamp and port of
+the root head into that register, which holds them until they are taken.
+Releases therefore leave in the order of the root pops. The property ranks a
+release by its stamp and port with its own table, and the rank table check
+compares constants, so depth 16 covers it in full.
 
-Two steps of this argument were not run as proofs. The port proof runs at
-port 0 only. The port parameter selects nothing but the constant rank table,
-and inside one port equal stamps carry equal ranks, so ports 1 and 2 are
-covered by reading the RTL, not by a run. The link from the root pops to the
-releases is read from the release logic of ``crl_sequencer`` and is checked
-for the first 16 cycles by the bounded task.
+Two steps of the argument rest on reading the RTL, not on a proof run.
+First, a node moves the port field of an entry together with the stamp and
+rank it takes. Second, the root pops reach the release register in order.
+The bounded task checks both on the assembled sequencer for the first 16
+cycles, and the simulation test checks them over its runs.
 
 The simulation test asserts the three contract terms and the pop rule on all
 five slots of the assembled tree, next to the invariants of the bounded
@@ -212,6 +213,13 @@ heads, because a check with ``|=>`` and ``$stable`` on the hierarchical
 references failed in Verilator on heads that the registered check shows
 held. The cover tasks of the node and port files reach a second pop within
 5 and 6 cycles.
+
+The folder holds five ``.sby`` files, and ``formal/run`` runs each as its
+own proof. Run one at a time on the shared machine, the port proofs took
+271 s, 265 s and 205 s of wall time for ports 0, 1 and 2, the node proof
+took 49 s, and the ``bmc``, ``cover`` and ``idle`` tasks took 174 s, 13 s
+and 3 s. The folder times in the table at the end of this section predate
+these files.
 
 Earlier tries on the whole sequencer did not finish. The bounded proof with
 the invariants of the bounded wrapper reached depth 7 in 100 s and slowed by

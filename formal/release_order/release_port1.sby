@@ -1,6 +1,6 @@
 # ============================================================================
-# release_port.sby
-# Port queue keeps the slot contract
+# release_port1.sby
+# Port 1 queue keeps the slot contract
 # ============================================================================
 
 [tasks]
@@ -19,7 +19,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL --top crl_formal_release_port crl_pkg.sv crl_fifo.sv crl_ram_1r1w.sv crl_sequencer_port.sv crl_formal_release_port.sv
+read_slang -D SYNTHESIS -D FORMAL -G Port=1 --top crl_formal_release_port crl_pkg.sv crl_fifo.sv crl_ram_1r1w.sv crl_sequencer_port.sv crl_formal_release_port.sv
 prep -flatten -top crl_formal_release_port
 memory_map
 opt -fast
