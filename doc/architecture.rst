@@ -1087,30 +1087,31 @@ the unit test named.
 =================================  ==================  ======================  ====================================
 Figure                             Target              Measured                Test
 =================================  ==================  ======================  ====================================
-Single-op messages, 8 instruments  4 cycles            4.03, 4.05 (default),   top_throughput_8inst, also default
-                                                       missed
-Single-op messages, 1 instrument   16 cycles           12.00 cycles            top_throughput_1inst, also default
+Single-op messages, 8 instruments  4 cycles            4.00, 4.01 (default)    top_throughput_8inst, also default
+Single-op messages, 1 instrument   16 cycles           16.00                   top_throughput_1inst, also default
 Aggressor filling one order, 8     4 cycles            4.00                    top_review_p1, also default
 instruments
 Sweep                              4 cycles per fill   4.00                    top_sweep_rate, also default
 Iceberg sweep                      4 cycles per fill   4.00                    top_iceberg_sweep_rate
 Sweep of 101 fills (default)       4 cycles per fill   4.00                    book_sweep_window_edge
-Release to first report beat       48 cycles           31 cycles               top_latency, also default
-Accept to first report beat        none                48, 55 (default)        top_latency, top_latency_default
+Release to first report beat       48 cycles           36 cycles               top_latency, also default
+Accept to first report beat        none                54, 60 (default)        top_latency, top_latency_default
 Session mass cancel                4 cycles per order  4.00                    top_mass_cancel_session_rate, also
                                                                                default
 Admin instrument mass cancel       4 cycles per order  4.00                    top_mass_cancel_inst_rate, also
                                                                                default
 Session mass cancel, one           4 cycles per order  4.00                    book_mass_session_one_inst
 instrument
-Auction scan step                  12 cycles per op    19.80, missed           top_auction_rate
-Uncross fill                       4 cycles per fill   14.00, missed           top_auction_rate
+Session mass cancel, one           4 cycles per        2.00                    book_mass_session_gap1, also gap3
+instrument, gaps in the list       visited order
+Auction scan step                  none                12.00                   top_auction_rate_check
+Uncross fill, each side            4 cycles per fill   4.00                    top_auction_rate_check
 Sequencer release, 17 inputs       4 cycles            2.83                    seq_release_rate_17
 Sequencer release, 33 inputs       4 cycles            2.93                    seq_release_rate_33
 Ingress session stage              2 cycles            2.00                    ingress_rate, top_ingress_rate
 Dispatcher issue, 8 instruments    4 cycles            4.00                    dispatch_issue_rate_8
 Dispatcher issue, 1 instrument     16 cycles           16.00                   dispatch_issue_rate_1
-Book core, 1 instrument            none                11.90 cycles            book_interval_1inst
+Book core, 1 instrument            none                15.86 cycles            book_interval_1inst
 Book core, 8 instruments           4 cycles            4.00                    book_rate_8inst, also default
 Journal beats per message          3 beats             3.03                    journal_measure
 Formatter, fill reports            4 cycles per fill   4.00                    report_latency

@@ -107,8 +107,8 @@ because it was unbound or on a failed port, are not checked.
 Five properties are checked with SymbiYosys at small sizes: 2 ports, 2
 instruments and 4 messages in flight, with 4 order slots for the free list
 and 16 for the link port. Each proof folder holds a wrapper of immediate
-assertions over registered state and a ``.sby`` file with a proof task and a
-cover task. ``make formal`` (``formal/run``) runs every folder side by side,
+assertions over registered state and one or more ``.sby`` files, each with
+a proof task and a cover task. ``make formal`` (``formal/run``) runs every folder side by side,
 in CI. ``FORMAL_JOBS`` limits how many run at once and ``FORMAL_TIMEOUT``
 sets the time limit of each (3,600 s). A proof that fails, times out or
 ends undecided fails the target. The same assertions, invariants included,
@@ -140,7 +140,7 @@ The cover tasks reach their cover points within 16 cycles (release order),
 12 (free list and reorder buffer), 16 (scoreboard), 40 (link port) and 24
 (dispatcher).
 
-A property is rarely inductive alone, so the wrappers of the two proofs by
+A property is rarely inductive alone, so the wrappers of the proofs by
 k-induction add invariants, which are proved with the property. The
 reorder buffer wrapper ties every live entry to its tag, its stored results
 and its state in the stand-in of the matching core, describes the results
@@ -336,6 +336,27 @@ top_pool_exhaustion            book_pool_exhaust,          The order pool runs o
                                risk_pool_empty
 =============================  ==========================  ==================================================================
 
+Each of the five tests also runs at the default build (suffix ``_default``),
+and the window edge sweep at the large corner. The tests below add to the
+corner cases.
+
+=============================  ==================================================================
+Top-level test                 Case
+=============================  ==================================================================
+top_sweep_sparse_edge          Sparse levels at every power-of-two distance from both window
+                               edges, swept by a limit at the top tick and by a market order to
+                               the ladder end (small, default and large)
+top_fok_short_iceberg          FOK and minimum quantity one over, exactly at and one under the
+                               quantity available with iceberg reserve (small and default)
+top_stp_iceberg_modes          An own-group iceberg in the middle of a sweep in every self-trade
+                               mode (small and default)
+top_halt_between_busy          A halt behind a parked sweep while other instruments sweep (small
+                               and default)
+top_pool_in_flight             A cancel and a new order in flight together on a full pool
+top_market_band_edge           Market orders swept into the band edge and past the ladder end,
+                               and modifies held to the band (small and default)
+=============================  ==================================================================
+
 6 Tests
 =======
 
@@ -365,11 +386,14 @@ List                   Content
                        books whose uncross needs all four running sums, the mass
                        cancel rate over lone icebergs, the auction rate checks,
                        random traffic with auctions, bands in call and late
-                       indicative retires, at the small and default builds, and
-                       replay on a third seed
+                       indicative retires, op slot use beside auction scans at three
+                       builds, at the small and default builds, and replay on a
+                       third seed
 ``min.list``           random traffic, the error test and pool exhaustion at the two
                        minimum-range builds
-``signoff.list``       the four formal properties as concurrent assertions
+``signoff.list``       the five formal properties and the release order invariants and
+                       slot contract as concurrent assertions
+``cover.list``         directed tests that hit test-plan cover points (section 8.3)
 =====================  ==================================================================
 
 6.2 Directed Tests from the Models
@@ -421,8 +445,8 @@ named in the design review table.
 -----------------------
 
 The tests in ``dv/tests/known_failing.txt`` are run and reported but do not
-fail CI. In this release it holds ``book_mass_session_gap3`` and the three
-``top_auction_rate_check`` runs, each with its reason, and the README lists
+fail CI. In this release it holds the three ``top_scan_slot_use`` runs and
+``book_session_cancel_pairs``, each with its reason, and the README lists
 them with the known issues.
 
 7 Mutants
@@ -720,12 +744,10 @@ The bins below are not defined, because no run can reach them:
 8.4 Results
 -----------
 
-The last run was made on the tree before the fix of ``top_cover_rejects``
-described below. ``scripts/run_tests --jobs 3`` ran every listed test with
-coverage on a shared 8-core machine under a load of 17 to 25, and ended with
-``406 passed, 0 failed`` and 4 known failing. ``scripts/coverage`` then
-merged the 406 passing runs in 37 s and ended with ``result: FAIL, 1 cover
-points are not hit``. The figures per unit are listed below.
+The figures below come from the clean-clone run of ``.ci/run`` described in
+section 9.4. ``make test`` ended with ``457 passed, 0 failed`` and 4 known
+failing, and ``make coverage`` merged the 457 passing runs and ended with
+``result: PASS``. The figures per unit are listed below.
 
 ==================  ========================  ========================
 Unit                Lines                     Branches
@@ -733,39 +755,33 @@ Unit                Lines                     Branches
 Auction             137 of 137 (100.0 %)      32 of 34 (94.1 %)
 Common cells        64 of 64 (100.0 %)        42 of 42 (100.0 %)
 Control             239 of 239 (100.0 %)      131 of 132 (99.2 %)
+Dispatcher          46 of 46 (100.0 %)        24 of 24 (100.0 %)
 Engine top          1 of 1 (100.0 %)          2 of 2 (100.0 %)
-Dispatcher          44 of 44 (100.0 %)        22 of 22 (100.0 %)
 Ingress             248 of 248 (100.0 %)      70 of 72 (97.2 %)
 Instrument          40 of 40 (100.0 %)        26 of 26 (100.0 %)
 Journal             220 of 222 (99.1 %)       128 of 130 (98.5 %)
 Ladder              21 of 21 (100.0 %)        4 of 4 (100.0 %)
-Matching core       817 of 817 (100.0 %)      456 of 462 (98.7 %)
-Order pool          89 of 89 (100.0 %)        72 of 72 (100.0 %)
+Matching core       881 of 881 (100.0 %)      476 of 482 (98.8 %)
+Order pool          131 of 133 (98.5 %)       88 of 90 (97.8 %)
 Report              229 of 229 (100.0 %)      88 of 88 (100.0 %)
 Risk                236 of 236 (100.0 %)      53 of 54 (98.1 %)
 Sequencer           94 of 94 (100.0 %)        60 of 60 (100.0 %)
-Total               2,479 of 2,481 (99.9 %)   1,186 of 1,200 (98.8 %)
+Total               2,587 of 2,591 (99.8 %)   1,224 of 1,240 (98.7 %)
 ==================  ========================  ========================
 
 The line figure counts the lines of statements in procedural blocks, where
 Verilator places its line points. Continuous assignments carry no point, so
 their logic is seen only through the branches that use it, and toggle
-coverage is not measured. 197 of the 198 cover point bins were hit. The
-missed bin is ``inst_define_bad_field``: ``top_cover_rejects`` defined an
-instrument number equal to NumInstruments at the small build, which is
-rejected as a bad instrument. The test now redefines the last instrument
-with a tick size of 0. With the fix, the six tests of ``cover.list`` pass
-(``scripts/run_tests --tests '^top_cover_'``) and the bin is hit, but the
-whole suite was not run again, so ``make coverage`` has not passed and is not
-part of CI.
+coverage is not measured. All 198 cover point bins were hit.
 
-The two lines not run are the replay reader's handling of an orphan result.
-The 14 branches not taken lie in the auction's nearest-tick clamps (2), a
+The four lines not run are the replay reader's handling of an orphan result
+(2) and two lines of the order pool's session-list passes (2). The 16
+branches not taken lie in the auction's nearest-tick clamps (2), a
 cancel-on-disconnect walk that emits nothing (1), the ingress token refill
 at a carry of the time and at a full bucket (2), the replay reader's orphan
 result and late sequence compare (2), the matching core's scheduler,
-outcome and level write (6), and the risk front end's wait for the order
-pool to settle (1).
+outcome and level write (6), the order pool's session-list passes (2), and
+the risk front end's wait for the order pool to settle (1).
 
 9 CI
 ====
@@ -780,7 +796,7 @@ the machine image, so CI fails before any check when one of them is missing.
 An unset, missing or read-only ``HOME`` is replaced by a new temporary
 folder.
 
-The five targets below run even when one before them has failed. ``formal``
+The six targets below run even when one before them has failed. ``formal``
 runs beside the others, because its longest proof keeps one core busy for
 several minutes, and the rest run one after another. ``.ci/run`` prints the
 wall-clock and CPU time of each target and of the whole run, and closes with
@@ -795,6 +811,8 @@ Target          Check                                                       Coun
 ``lint``        Verilator ``-Wall`` and slang on the six named builds and   one check
                 the common cells, each waiver with its reason
 ``test``        every test of ``dv/tests/*.list`` (section 9.2)             one per seed
+``coverage``    line, branch and cover point coverage from the data of      one check
+                ``test`` (section 8)
 ``elab``        Yosys ``read_slang`` on the six named builds and the        one check
                 common cells, failing on a latch, a combinational loop,
                 or an undriven or multiply driven net
@@ -802,9 +820,8 @@ Target          Check                                                       Coun
 ``mutants-ci``  the mutant rows of the units in CI (section 7.4)            one per row
 ==============  ==========================================================  ===================
 
-``make coverage``, ``make mutants``, ``make model``, ``make synth`` and
-``make pnr`` run outside CI. ``make coverage`` is to join CI after ``test``
-once it passes (section 8.4).
+``make mutants``, ``make model``, ``make synth``, ``make pnr``,
+``make netlist-test`` and ``make netlist-reset`` run outside CI.
 
 9.2 Test Runner
 ---------------
@@ -885,64 +902,29 @@ are waiting, each compile gets one job (``--build-jobs 1``).
 9.4 Run Time
 ------------
 
-All figures below were taken on the shared 8-core machine with three jobs
-(``JOBS=3``, or ``OMP_NUM_THREADS=3`` for ``.ci/run``) while other work kept
-its load between 15 and 23, so the wall times are upper bounds. ``lint``,
-``elab`` and ``formal`` were run one at a time in a clean clone. ``.ci/run``
-then ran on a copy of the working tree with an empty ``HOME``, with every
-testbench at ``-O0``, and its ``make test`` was stopped after 138 runs, when
-only large-corner top-level runs and unit runs were left. The top-level
-tests were then run alone at ``-O1`` (``make test TESTS=^top_``). CPU time
-is summed over all processes.
+A clean-clone run of ``.ci/run`` with an empty ``HOME`` on an idle 8-core
+machine ended with ``503 passed, 0 failed`` in 27 minutes 29 seconds of
+wall time and 191 CPU-minutes. ``.ci/run`` prints the time of each target,
+and the figures are listed below. CPU time is summed over all processes.
+``formal`` runs beside the other targets, so its wall time overlaps theirs.
 
-==============  ===========  ==============  ===================================
-Target          CPU (s)      Wall, 3 jobs    Content
-==============  ===========  ==============  ===================================
-``lint``        34           42 s            two tools on four builds and cells
-``test``        about 2,400  not measured    41 builds and 350 runs
-``elab``        156          130 s           14 Yosys runs side by side
-``formal``      about 360    505 s           five proof files side by side
-``mutants-ci``  about 670    480 s           21 rows and 13 baseline tests
-==============  ===========  ==============  ===================================
+================  ===========  ==========  =============================================
+Target            CPU (s)      Wall (s)    Content
+================  ===========  ==========  =============================================
+``lint``          72           83          two tools on six builds and the common cells
+``test``          8,573        1,206       46 builds (3,523 s) and the runs (5,048 s)
+``coverage``      8            8           merge of the 457 passing runs
+``elab``          439          148         Yosys on six builds and the common cells
+``mutants-ci``    1,239        204         33 rows and their baseline tests
+``formal``        1,121        1,003       ten proof files side by side
+================  ===========  ==========  =============================================
 
-The ``test`` figure adds up 807 s for the unit builds at ``-O0``, 533 s
-for the four top-level builds and 656 s for their 86 runs at ``-O1``, 301 s
-for the 60 book runs at ``-O0`` and about 100 s for the other unit runs,
-scaled from their ``-O2`` times in an earlier run. The eight mutant rows of
-the match, order pool and ladder units and m032 joined CI after that run and
-add about 250 s, so the whole of CI is about 65 CPU-minutes. On 8 idle
-cores the five targets are estimated at 12 to 15 minutes of wall time,
-because ``formal`` runs beside the others and the longest path through
-``make test`` is the large-corner top-level build (191 s) followed by its
-longest run (88 s). On 2 cores CI is estimated at 35 to 40 minutes, which
-is over the half hour.
+The total is above the aim of 150 CPU-minutes, and ``make test`` alone
+takes 143. On 2 cores CI is estimated at about 95 minutes, which is inside
+the limit of 120 minutes but far past the half hour. The estimate was not
+measured on such a machine.
 
-The last clean-clone run of ``.ci/run`` with an empty ``HOME`` on 8 cores
-took 24 minutes 7 seconds and 135 CPU-minutes (``make test`` 862 s,
-``formal`` 766 s, ``mutants-ci`` 342 s, ``elab`` 182 s, ``lint`` 61 s),
-while a single-unit synthesis ran beside it for part of the time, and
-ended with ``437 passed, 0 failed``. The figures above were not taken
-again per target.
-
-Since then every binary of ``make test`` carries coverage counters. The
-instrumented suite was measured with ``scripts/run_tests --jobs 3`` on the
-same machine under a load of 17 to 25, so its figures are upper bounds and
-not comparable with the table above. A run from an empty build folder was
-stopped after all 45 builds and 200 runs, and a second, complete run reused
-its unit builds. Together they give the figures below.
-
-============================  ===========  ===================================
-Part                          CPU (s)      Source
-============================  ===========  ===================================
-45 builds                     3,379        1,612 unit builds of the first run,
-                                           1,767 top-level builds of the second
-410 runs                      3,653        the second run
-============================  ===========  ===================================
-
-The second run took 45 min 47 s of wall time at three jobs. Built side by
-side under the same load, the small-corner ``tb_top`` took 221 s of CPU
-without counters and 208 to 270 s with them, and a ``top_random_8inst``
-seed 3.0 to 3.2 s without and 3.6 to 3.8 s with them, the cover points
-included. ``.ci/run`` prints the wall and CPU time of every target and of
-the whole run, but it was not run with the instrumented suite, so the CI
-total is not measured.
+Built side by side under the same load, the small-corner ``tb_top`` took
+221 s of CPU without coverage counters and 208 to 270 s with them, and a
+``top_random_8inst`` seed 3.0 to 3.2 s without and 3.6 to 3.8 s with them,
+the cover points included.
