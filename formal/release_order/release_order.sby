@@ -17,7 +17,7 @@ idle: mode prove
 idle: depth 2
 
 [engines]
-bmc: abc bmc3
+bmc: smtbmc bitwuzla
 cover: smtbmc yices
 idle: smtbmc yices
 
