@@ -180,7 +180,7 @@ File and task                    Unit                    Assumed                
 ``release_order.sby``, ``idle``  ``crl_sequencer``       Time never wraps                 The idle bound and the idle      k-induction of length 2,
                                                                                           input of the control port never  Yices
                                                                                           fall
-``release_order.sby``, ``bmc``   ``crl_sequencer``       Time never wraps                 The rank tables of the three     bounded, depth 16, abc bmc3
+``release_order.sby``, ``bmc``   ``crl_sequencer``       Time never wraps                 The rank tables of the three     bounded, depth 16, Bitwuzla
                                                                                           ports equal the table of the
                                                                                           property, and releases leave in
                                                                                           key order
@@ -219,7 +219,10 @@ own proof. Run one at a time on the shared machine, the port proofs took
 271 s, 265 s and 205 s of wall time for ports 0, 1 and 2, the node proof
 took 49 s, and the ``bmc``, ``cover`` and ``idle`` tasks took 174 s, 13 s
 and 3 s. The folder times in the table at the end of this section predate
-these files.
+these files. The ``bmc`` task then ran on abc ``bmc3``. To the same depth
+of 16, Bitwuzla through smtbmc took 49 s of CPU and Yices 88 s, against
+264 s of process time for ``bmc3`` in the last CI run, so the task now
+uses Bitwuzla.
 
 Earlier tries on the whole sequencer did not finish. The bounded proof with
 the invariants of the bounded wrapper reached depth 7 in 100 s and slowed by
@@ -506,9 +509,12 @@ two waivers of ``dv/mutants/waivers.txt``.
 ----------------
 
 ``make mutants`` (``scripts/mutants run``) runs every row and records the
-status. The unchanged tree is copied to ``build/signoff/baseline`` and every
-test named by the rows is run there first, all in one ``run_tests`` call, so
-tests that share a testbench binary never compile it twice into one folder.
+status. The unchanged tree is copied to ``build/signoff/baseline``, and every
+test named by the rows must pass on it first. When the record of the last
+``make test`` (section 8.1) was written for the same sources and holds a
+pass for every seed of those tests, it stands for that baseline. Otherwise
+the tests are run in the copy, all in one ``run_tests`` call, so tests that
+share a testbench binary never compile it twice into one folder.
 Each row is then applied to its own copy under ``build/signoff`` and its
 test is run on one core. Rows start longest baseline first, and a run stops
 at the first failing seed.
@@ -520,8 +526,9 @@ once. Taking the nearest of several copies could plant the fault in another
 statement.
 
 The copies share the compiler cache of ``make test`` (section 9.3), so a
-mutant build compiles again only the C++ files that the fault changes.
-Verilator itself still runs in full for every mutant.
+mutant build compiles again only the C++ files that the fault changes. For
+that reason a mutant build keeps the options of ``make test``, coverage
+counters included. Verilator itself still runs in full for every mutant.
 
 The statuses are listed below with their meaning in CI.
 
@@ -609,8 +616,9 @@ logic, and every unit has at least two rows and is listed in
 8.1 Measurement
 ---------------
 
-Every testbench binary of ``make test`` is built with ``--coverage-line
---coverage-user`` and ``dv/common/crl_tb_cover.vlt``. The configuration
+Every testbench binary of ``make test``, apart from the builds listed in
+section 9.2, is built with ``--coverage-line --coverage-user`` and
+``dv/common/crl_tb_cover.vlt``. The configuration
 file turns the line and branch counters off in ``dv/`` and ``formal/``, so
 only the RTL is counted, while the covergroups and cover properties of the
 testbench stay on. Each run writes its data to
@@ -846,7 +854,29 @@ the cycle watchdog of every testbench therefore fail it. A testbench prints
 failure. The wall-clock and CPU time of every build and run are written to
 ``logs/times.tsv`` in the build folder, and the closing lines give the sums.
 Every binary is built with coverage counters and every run writes its
-coverage data (section 8.1). ``--no-coverage`` builds without them.
+coverage data (section 8.1), except the builds in the table below.
+``--no-coverage`` builds none with counters. The coverage record lists
+these builds, and their runs appear in it with no data file.
+
+=======================  ====================================
+Top module               File list
+=======================  ====================================
+``tb_top``               ``dv/top/tb_top_large.f``
+``tb_top``               ``dv/top/tb_top_min.f``
+``tb_top``               ``dv/top/tb_top_min2.f``
+``tb_crl_book``          ``dv/unit/book/tb_crl_book_links.f``
+``tb_crl_book_default``  ``dv/unit/book/tb_crl_book.f``
+``tb_crl_book_default``  ``dv/unit/book/tb_crl_book_links.f``
+``tb_crl_book_lean``     ``dv/unit/book/tb_crl_book.f``
+=======================  ====================================
+
+These builds run the RTL of the counted builds at other sizes or with an
+extra checker. The data of the last clean-clone CI run (section 9.4), merged
+without them, gave the same figures (2,587 of 2,591 lines, 1,224 of 1,240
+branches and 198 of 198 cover points), and so did ``make coverage`` on the
+data of ``make test JOBS=3`` after the change. One branch of
+``crl_match_pipe`` (the three-stage find-first-set) is reached only at the
+large corner, so the large-corner book build keeps its counters.
 
 9.3 Build Options
 -----------------
@@ -862,7 +892,8 @@ Option                             Reason
 ``--x-initial unique``,            every run starts from random initial state, set by the seed
 ``--x-assign unique``
 ``OPT_FAST=-O0``                   unit testbenches, whose cost is nearly all in g++
-``OPT_FAST=-O1``                   the top-level testbench ``tb_top``, whose runs are long
+``OPT_FAST=-O1``                   the top-level, book and auction testbenches, whose runs are
+                                   long, with every C++ file over 8 MB at ``-O0``
 ``--coverage-line``,               line, branch and cover point data for ``make coverage``, with
 ``--coverage-user``,               the line and branch counters limited to ``rtl/`` by the
 ``crl_tb_cover.vlt``               configuration file
@@ -891,6 +922,28 @@ coroutine of about 170,000 lines, which g++ compiles in about a minute at
 ``-O0``. At ``-O1`` it had not finished after 15 minutes, and at ``-O2``
 ``make test`` stopped the compile after 30.
 
+The coroutine sits alone in one C++ file of 13 to 18 MB, while the model
+code that the runs spend their time in lies in the other files. The book
+and auction testbenches are therefore built at ``-O1`` with a makefile
+(``crl_large_sources.mk``, written into each build folder by
+``run_tests``) that compiles every file over 8 MB at ``-O0``, without the
+precompiled header, which g++ takes only at the level it was built with.
+No top-level or other unit testbench file comes near 8 MB. The table
+below compares the CPU time of these builds and their runs in the last CI
+run, all at ``-O0``, with ``make test JOBS=3`` after the change (section
+9.4).
+
+==================================================  ===============  ===============
+Build                                               Before (s)       After (s)
+==================================================  ===============  ===============
+``tb_crl_book_large``, build                        173              226
+``tb_crl_book_large``, 6 runs                       1,184            355
+``tb_crl_book``, build                              138              172
+``tb_crl_book``, 83 runs                            695              194
+``tb_crl_book_default``, 6 runs                     258              62
+``tb_crl_auction``, build and 6 runs                39               14
+==================================================  ===============  ===============
+
 When ``ccache`` is installed, ``run_tests`` passes it to the Verilator make
 files. Its cache lies in the build folder (``build/test/ccache``), so the
 Verilator runtime is compiled once per run instead of once per build, and
@@ -903,26 +956,59 @@ are waiting, each compile gets one job (``--build-jobs 1``).
 ------------
 
 A clean-clone run of ``.ci/run`` with an empty ``HOME`` on an idle 8-core
-machine ended with ``503 passed, 0 failed`` in 27 minutes 29 seconds of
-wall time and 191 CPU-minutes. ``.ci/run`` prints the time of each target,
-and the figures are listed below. CPU time is summed over all processes.
-``formal`` runs beside the other targets, so its wall time overlaps theirs.
+machine, before the build settings of sections 9.2 and 9.3, the recorded
+mutant baseline of section 7.3 and the Bitwuzla engine of the bounded
+release order task (section 3), ended with ``503 passed, 0 failed`` in 27
+minutes 29 seconds of wall time and 191 CPU-minutes.
+``.ci/run`` closes with a table of the wall-clock and CPU time of each
+target and of the whole run. CPU time covers every process that a target
+started and waited for. ``formal`` runs beside the other targets, so its
+wall time overlaps theirs.
 
-================  ===========  ==========  =============================================
-Target            CPU (s)      Wall (s)    Content
-================  ===========  ==========  =============================================
-``lint``          72           83          two tools on six builds and the common cells
-``test``          8,573        1,206       46 builds (3,523 s) and the runs (5,048 s)
-``coverage``      8            8           merge of the 457 passing runs
-``elab``          439          148         Yosys on six builds and the common cells
-``mutants-ci``    1,239        204         33 rows and their baseline tests
-``formal``        1,121        1,003       ten proof files side by side
-================  ===========  ==========  =============================================
+The targets changed since were run again one at a time on the shared
+machine, with ``CRL_BUILD_DIR`` set, while other work kept it loaded. The
+table below compares both runs. Builds and runs whose options did not
+change took 1,656 s and 902 s of CPU there, against 1,726 s and 834 s in
+the clean-clone run, while single items differed by up to 47 %.
 
-The total is above the aim of 150 CPU-minutes, and ``make test`` alone
-takes 143. On 2 cores CI is estimated at about 95 minutes, which is inside
-the limit of 120 minutes but far past the half hour. The estimate was not
-measured on such a machine.
+================  ============  ============  =====================================================
+Target            Before (s)    After (s)     After, as run
+================  ============  ============  =====================================================
+``lint``          72            not rerun
+``test``          8,573         6,617         ``make test JOBS=3``, 46 builds (3,356 s) and 457
+                                              runs (3,261 s)
+``coverage``      8             7             ``make coverage``, 418 runs merged
+``elab``          439           not rerun
+``mutants-ci``    1,239         1,011         ``make mutants-ci JOBS=2``, 33 rows, baseline from
+                                              the record of ``make test``
+``formal``        1,121         869           ``make formal FORMAL_JOBS=2``, ten proof files
+================  ============  ============  =====================================================
+
+``run_tests`` printed 3,015 s of compile time, because three folders were
+left from an earlier run of the same builds (``tb_crl_book`` with both of
+its file lists and ``tb_crl_fifo``). Their builds took 172 s, 164 s and
+5 s of CPU in that run, and the table adds them. With ``lint`` and
+``elab`` at their earlier figures the sum is 9,015 s (150.3 CPU-minutes),
+0.3 minutes above the aim of 150. The whole of ``.ci/run`` has not been run
+with these settings. No run on a 2-core machine has been measured, so
+``.ci/run`` prints no figure for one.
+
+The largest items of the earlier run and their figures after the change are
+listed below, in CPU seconds.
+
+=====================================================  ==========  =========
+Item                                                   Before      After
+=====================================================  ==========  =========
+``tb_top`` large corner, build and 19 runs             2,221       2,032
+``tb_crl_book_large``, build and 6 runs                1,357       580
+``tb_crl_book``, build and 83 runs                     833         366
+``tb_top`` default build, build and 37 runs            829         891
+``tb_crl_book_default``, both file lists, 7 runs       589         358
+mutant baseline (17 tests)                             336         0
+``release_port0`` to ``release_port2`` proofs          658         643
+``release_order`` bounded task (depth 16)              264         66
+``elab`` of the large corner (``crl_large``)           162         not rerun
+=====================================================  ==========  =========
 
 Built side by side under the same load, the small-corner ``tb_top`` took
 221 s of CPU without coverage counters and 208 to 270 s with them, and a
