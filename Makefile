@@ -57,7 +57,7 @@ synth:
 
 pnr:
 	$(call require,syn/run)
-	syn/run pnr
+	syn/run pnr $(UNITS)
 
 # ----------------------------------------------------------------------------
 # Netlist checks outside CI
@@ -67,11 +67,11 @@ pnr:
 
 netlist-test:
 	$(call require,scripts/netlist_test)
-	scripts/netlist_test test
+	scripts/netlist_test test $(UNIT)
 
 netlist-reset:
 	$(call require,scripts/netlist_test)
-	scripts/netlist_test reset
+	scripts/netlist_test reset $(UNIT)
 
 clean:
 	rm -rf build

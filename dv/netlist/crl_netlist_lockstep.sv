@@ -5,12 +5,13 @@
 
 // The module takes the name of the build under test (CRL_NETLIST_TOP), so
 // the top-level testbench instantiates it unchanged and drives and checks the
-// netlist. The testbench reads the engine's books through a backdoor into
-// the RAM wrappers, which a netlist no longer has, so an RTL engine named
-// u_engine runs beside it on the same inputs. Every output of the two is
-// compared on every cycle once reset has been asserted, payload only while
-// it is qualified, so the backdoor reads the state of an engine whose
-// outputs equal the netlist's.
+// netlist. The netlist is the whole build, or with CRL_NETLIST_UNIT one unit
+// inside a copy of crl_engine whose other units are RTL. The testbench reads
+// the engine's books through a backdoor into the RAM wrappers, which a
+// netlist no longer has, so an RTL engine named u_engine runs beside it on
+// the same inputs. Every output of the two is compared on every cycle once
+// reset has been asserted, payload only while it is qualified, so the
+// backdoor reads the state of an engine whose outputs equal the netlist's.
 
 module `CRL_NETLIST_TOP
   import crl_pkg::*;
@@ -38,7 +39,19 @@ module `CRL_NETLIST_TOP
   // Netlist
   // --------------------------------------------------------------------------
 
+`ifdef CRL_NETLIST_UNIT
+  crl_netlist_engine #(
+    .Cfg       (Cfg),
+    .axis_req_t(crl_axis_req_t),
+    .axis_rsp_t(crl_axis_rsp_t),
+    .axi_req_t (crl_axi_req_t),
+    .axi_rsp_t (crl_axi_rsp_t),
+    .apb_req_t (crl_apb_req_t),
+    .apb_rsp_t (crl_apb_rsp_t)
+  ) u_netlist (
+`else
   crl_netlist u_netlist (
+`endif
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .time_i     (time_i),
