@@ -35,6 +35,8 @@ def read_ports(path, module):
     ports = {}
     for line in text[start.end():end].splitlines():
         match = PORT.match(line)
+        if match is None and re.match(r"\s*(input|output|inout)\b", line):
+            fail(f"port declaration of {module} not parsed: {line.strip()}")
         if match:
             direction, msb, lsb, name = match.groups()
             if msb is not None and int(lsb) != 0:
