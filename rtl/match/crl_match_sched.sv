@@ -9,6 +9,7 @@ module crl_match_sched #(
     input logic clk_i,
     input logic rst_ni,
     input logic enable_i,
+    input logic early_i,
     input logic slot_i,
 
     // Dispatcher
@@ -21,7 +22,9 @@ module crl_match_sched #(
     // Ops in flight, stages 0 to 11
     input logic [crl_match_pkg::LastStage:0] stage_valid_i,
     input logic [crl_match_pkg::LastStage:0][crl_match_pkg::CtxW-1:0] stage_ctx_i,
+    input crl_match_pkg::op_kind_e stage2_kind_i,
     input crl_match_pkg::op_kind_e stage3_kind_i,
+    input crl_match_pkg::op_kind_e stage6_kind_i,
     input crl_match_pkg::op_kind_e stage7_kind_i,
 
     // Outcome of the op at c8
@@ -86,91 +89,201 @@ module crl_match_sched #(
   assign ctx_o = ctx_q;
 
   // --------------------------------------------------------------------------
-  // Per-context view of the pipeline
+  // Early view of the pick
   // --------------------------------------------------------------------------
 
-  logic [NumContexts-1:0] is_head;
-  logic [NumContexts-1:0] credit;
-  logic [NumContexts-1:0] busy_early;
-  logic [NumContexts-1:0] at_stage3;
-  logic [NumContexts-1:0] at_stage7;
-  logic [NumContexts-1:0] younger_than_end;
+  // Everything that decides a pick except the head, the stall, the offer and
+  // the walker is formed in the cycle before the pick cycle and registered.
+  // In that cycle ops sit only at c2, c6 and c10, and the only context writes
+  // still due are a scan step's outcome at c10 and its sums at c14. The head
+  // can advance by one entry in between, so both heads are evaluated.
+  localparam int unsigned Entries = Cfg.MaxInFlight;
+  localparam bit HeadFlipsBit0 = (Entries % 2 == 0) || (Entries == 1);
+
+  typedef logic [RobW-1:0] rob_index_t;
+  typedef logic [NumContexts-1:0] ctx_mask_t;
+
+  function automatic rob_index_t after(input rob_index_t index);
+    return (32'(index) == Entries - 1) ? '0 : index + 1'b1;
+  endfunction
+
+  function automatic ctx_index_t lowest(input ctx_mask_t mask);
+    ctx_index_t index;
+    index = '0;
+    for (int k = NumContexts - 1; k >= 0; k--) begin
+      if (mask[k]) index = ctx_index_t'(k);
+    end
+    return index;
+  endfunction
+
+  ctx_mask_t  valid_mask;
+  ctx_mask_t  updated;
+  ctx_mask_t  done_early;
+  ctx_mask_t  known_early;
+  ctx_mask_t  step_early;
+  ctx_mask_t  walk_next_early;
+  ctx_mask_t  busy_early;
+  ctx_mask_t  last_early;
+  ctx_mask_t  head_stay;
+  ctx_mask_t  head_next;
+  ctx_mask_t  few_ops;
+  ctx_mask_t  park_rule;
+  ctx_mask_t  known_base;
+  ctx_mask_t  spec_base;
+  ctx_mask_t  walk_base;
+
+  function automatic logic follows_kind(input op_kind_e kind);
+    return kind inside {OpFill, OpSweep, OpScan, OpCross};
+  endfunction
 
   always_comb begin
-    for (int index = 0; index < NumContexts; index++) begin
-      is_head[index] = ctx_q[index].valid && (ctx_q[index].msg.rob_index == rob_head_i);
-      credit[index] = is_head[index] ? !result_stall_i : (ctx_q[index].ops < 2'd2);
-      busy_early[index] = 1'b0;
-      younger_than_end[index] = 1'b0;
-      for (int stage = 0; stage <= LastStage; stage++) begin
-        if (stage_valid_i[stage] && stage_ctx_i[stage] == ctx_index_t'(index)) begin
-          if (stage <= 8) busy_early[index] = 1'b1;
-          if (stage < LastStage) younger_than_end[index] = 1'b1;
-        end
+    for (int k = 0; k < NumContexts; k++) begin
+      logic at_stage3;
+      logic at_stage7;
+      logic walks;
+
+      valid_mask[k]  = ctx_q[k].valid;
+      updated[k]     = update_valid_i && update_ctx_i == ctx_index_t'(k);
+      done_early[k]  = updated[k] ? update_done_i : ctx_q[k].done;
+      known_early[k] = updated[k] ? !update_done_i : ctx_q[k].known;
+      step_early[k]  = (updated[k] ? update_kind_i : ctx_q[k].next_kind) == OpStep;
+      walk_next_early[k] = (updated[k] ? update_kind_i : ctx_q[k].next_kind) == OpWalk;
+
+      at_stage3     = stage_valid_i[2] && stage_ctx_i[2] == ctx_index_t'(k);
+      at_stage7     = stage_valid_i[6] && stage_ctx_i[6] == ctx_index_t'(k);
+      busy_early[k] = at_stage3 || at_stage7;
+      last_early[k] = stage_valid_i[10] && stage_ctx_i[10] == ctx_index_t'(k) && !busy_early[k];
+
+      head_stay[k] = ctx_q[k].valid && ctx_q[k].msg.rob_index == rob_head_i;
+      head_next[k] = ctx_q[k].valid && ctx_q[k].msg.rob_index == after(rob_head_i);
+      few_ops[k]   = ctx_q[k].ops < 2'd2;
+      park_rule[k] = ctx_q[k].ops == 2'd2 || step_early[k];
+
+      walks = walks_session(ctx_q[k].msg.kind, ctx_q[k].msg.quantity[0]);
+      known_base[k] = ctx_q[k].valid && !done_early[k] && !walks && known_early[k] &&
+                      !busy_early[k];
+      walk_base[k] = ctx_q[k].valid && !done_early[k] && walks && walk_next_early[k];
+      spec_base[k] = ctx_q[k].valid && !done_early[k] && !walks &&
+                     ((at_stage3 && follows_kind(stage2_kind_i)) ||
+                      (!at_stage3 && at_stage7 && follows_kind(stage6_kind_i)));
+    end
+  end
+
+  // Per head case (0 stays, 1 advances) and stall value: the context that
+  // ends at c11, the free context, and whether an offer can be taken
+  ctx_mask_t  [1:0]      ending_case;
+  logic       [1:0]      free_case;
+  ctx_index_t [1:0]      free_index_case;
+  logic       [1:0][1:0] ready_case;
+  logic       [1:0]      finish_case;
+  logic       [1:0]      park_case;
+  ctx_index_t            last_index;
+
+  assign last_index = stage_ctx_i[10];
+
+  always_comb begin
+    for (int m = 0; m < 2; m++) begin
+      ctx_mask_t head;
+      ctx_mask_t free;
+      head = (m == 1) ? head_next : head_stay;
+      ending_case[m]     = last_early & (done_early | (~head & park_rule));
+      free               = ~valid_mask | ending_case[m];
+      free_case[m]       = |free;
+      free_index_case[m] = lowest(free);
+      for (int s = 0; s < 2; s++) begin
+        ctx_mask_t credit_case;
+        credit_case = (head & {NumContexts{s == 0}}) | (~head & few_ops);
+        ready_case[m][s] = early_i && free_case[m] &&
+                           !(|(known_base & credit_case & (~step_early | head)));
       end
-      at_stage3[index] = stage_valid_i[3] && stage_ctx_i[3] == ctx_index_t'(index);
-      at_stage7[index] = stage_valid_i[7] && stage_ctx_i[7] == ctx_index_t'(index);
+      finish_case[m] = ending_case[m][last_index];
+      park_case[m]   = ending_case[m][last_index] && !done_early[last_index];
+    end
+  end
+
+  ctx_mask_t             head_stay_q;
+  ctx_mask_t             head_next_q;
+  ctx_mask_t             few_ops_q;
+  ctx_mask_t             known_base_q;
+  ctx_mask_t             step_q;
+  ctx_mask_t             spec_base_q;
+  ctx_mask_t             walk_base_q;
+  ctx_mask_t             busy_q;
+  ctx_mask_t  [1:0]      ending_q;
+  ctx_index_t [1:0]      free_index_q;
+  logic       [1:0][1:0] ready_q;
+  logic       [1:0]      finish_q;
+  logic       [1:0]      park_q;
+  rob_index_t            head_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_stay_q  <= '0;
+      head_next_q  <= '0;
+      few_ops_q    <= '0;
+      known_base_q <= '0;
+      step_q       <= '0;
+      spec_base_q  <= '0;
+      walk_base_q  <= '0;
+      busy_q       <= '0;
+      ending_q     <= '0;
+      free_index_q <= '0;
+      ready_q      <= '0;
+      finish_q     <= '0;
+      park_q       <= '0;
+      head_q       <= '0;
+    end else begin
+      head_stay_q  <= head_stay;
+      head_next_q  <= head_next;
+      few_ops_q    <= few_ops;
+      known_base_q <= known_base;
+      step_q       <= step_early;
+      spec_base_q  <= spec_base;
+      walk_base_q  <= walk_base;
+      busy_q       <= busy_early;
+      ending_q     <= ending_case;
+      free_index_q <= free_index_case;
+      ready_q      <= ready_case;
+      finish_q     <= finish_case;
+      park_q       <= park_case;
+      head_q       <= rob_head_i;
     end
   end
 
   // --------------------------------------------------------------------------
-  // Candidates
+  // Pick cycle view
   // --------------------------------------------------------------------------
 
-  // A context whose last op reaches c11 in a pick cycle ends there, so the
-  // pick in that cycle can already give it to a new message.
-  logic       [NumContexts-1:0] ending;
+  // Every step of the head flips bit 0 when the window has an even size, and
+  // a window of one never moves its head
+  logic moved;
 
-  always_comb begin
-    for (int index = 0; index < NumContexts; index++) begin
-      ending[index] = stage_valid_i[LastStage] && stage_ctx_i[LastStage] == ctx_index_t'(index) &&
-                      !younger_than_end[index] &&
-                      (ctx_q[index].done ||
-                       (!is_head[index] &&
-                        (ctx_q[index].ops == 2'd2 || ctx_q[index].next_kind == OpStep)));
-    end
+  if (HeadFlipsBit0) begin : gen_moved_bit0
+    assign moved = rob_head_i[0] != head_q[0];
+  end else begin : gen_moved_compare
+    assign moved = rob_head_i != head_q;
   end
 
-  logic       [NumContexts-1:0] known_ready;
-  logic       [NumContexts-1:0] spec_ready;
-  logic       [NumContexts-1:0] spec_follows;
-  logic       [NumContexts-1:0] walk_ready;
-  logic                         any_free;
-  ctx_index_t                   free_index;
+  ctx_mask_t  is_head;
+  ctx_mask_t  credit;
+  ctx_mask_t  ending;
+  ctx_mask_t  known_ready;
+  ctx_mask_t  walk_ready;
+  ctx_mask_t  spec_ready;
+  ctx_mask_t  spec_follows;
+  ctx_index_t free_index;
 
   always_comb begin
-    any_free     = 1'b0;
-    free_index   = '0;
-    for (int index = NumContexts - 1; index >= 0; index--) begin
-      if (!ctx_q[index].valid || ending[index]) begin
-        any_free   = 1'b1;
-        free_index = ctx_index_t'(index);
-      end
-    end
-
-    for (int index = 0; index < NumContexts; index++) begin
-      logic running;
-      running = ctx_q[index].valid && !ctx_q[index].done && credit[index];
-
-      // A session mass cancel runs on its walker, which reads the list ahead
-      walk_ready[index] = running && walks_session(
-          ctx_q[index].msg.kind, ctx_q[index].msg.quantity[0]) && ctx_q[index].next_kind ==
-          OpWalk && (walk_slot_valid_i || (walk_done_i && !busy_early[index]));
-
-      // Scan steps run only for the reorder buffer head, so they never park
-      known_ready[index] = running &&
-          !walks_session(ctx_q[index].msg.kind, ctx_q[index].msg.quantity[0]) &&
-          ctx_q[index].known && !busy_early[index] &&
-          (ctx_q[index].next_kind != OpStep || is_head[index]);
-
-      // Picks fall on c3, c7 and c11 of the ops in flight, so the youngest
-      // op of a message sits at stage 3 or stage 7.
-      spec_follows[index] = at_stage3[index];
-      spec_ready[index] = running &&
-          !walks_session(ctx_q[index].msg.kind, ctx_q[index].msg.quantity[0]) &&
-          ((at_stage3[index] && (stage3_kind_i inside {OpFill, OpSweep, OpScan, OpCross})) ||
-           (!at_stage3[index] && at_stage7[index] &&
-            (stage7_kind_i inside {OpFill, OpSweep, OpScan, OpCross})));
+    is_head     = moved ? head_next_q : head_stay_q;
+    credit      = (is_head & {NumContexts{!result_stall_i}}) | (~is_head & few_ops_q);
+    ending      = moved ? ending_q[1] : ending_q[0];
+    free_index  = moved ? free_index_q[1] : free_index_q[0];
+    known_ready = known_base_q & credit & (~step_q | is_head);
+    walk_ready  = walk_base_q & credit &
+                  ({NumContexts{walk_slot_valid_i}} | ({NumContexts{walk_done_i}} & ~busy_q));
+    spec_ready  = spec_base_q & credit;
+    for (int k = 0; k < NumContexts; k++) begin
+      spec_follows[k] = stage_valid_i[3] && stage_ctx_i[3] == ctx_index_t'(k);
     end
   end
 
@@ -188,48 +301,37 @@ module crl_match_sched #(
 
   pick_e      pick;
   ctx_index_t pick_index;
-  logic       offer_ok;
   logic       offer_head;
 
-  assign offer_head = issue_i.msg.rob_index == rob_head_i;
-  assign offer_ok   = issue_valid_i && any_free && (!offer_head || !result_stall_i);
+  // A session walk is a barrier, so no offer waits while a walk runs and the
+  // walk is left out of the take. The take is a few gates after registers.
+  assign offer_head    = issue_i.msg.rob_index == rob_head_i;
+  assign issue_ready_o = enable_i && issue_valid_i &&
+                         (result_stall_i ? ready_q[moved][1] && !offer_head : ready_q[moved][0]);
 
+  // Head continuations first, then any continuation by lowest index
   always_comb begin
+    ctx_mask_t continuing;
+
     pick       = PickNone;
     pick_index = '0;
+    continuing = known_ready | walk_ready;
+    if (|(continuing & is_head)) continuing = continuing & is_head;
     if (slot_i && enable_i) begin
-      // Head continuation first
-      for (int index = NumContexts - 1; index >= 0; index--) begin
-        if ((known_ready[index] || walk_ready[index]) && is_head[index]) begin
-          pick       = walk_ready[index] ? PickWalk : PickKnown;
-          pick_index = ctx_index_t'(index);
-        end
-      end
-      if (pick == PickNone) begin
-        for (int index = NumContexts - 1; index >= 0; index--) begin
-          if (known_ready[index] || walk_ready[index]) begin
-            pick       = walk_ready[index] ? PickWalk : PickKnown;
-            pick_index = ctx_index_t'(index);
-          end
-        end
-      end
-      if (pick == PickNone && offer_ok) begin
+      if (|continuing) begin
+        pick_index = lowest(continuing);
+        pick       = walk_ready[pick_index] ? PickWalk : PickKnown;
+      end else if (issue_ready_o) begin
         pick       = PickOffer;
         pick_index = free_index;
-      end
-      if (pick == PickNone) begin
-        for (int index = NumContexts - 1; index >= 0; index--) begin
-          if (spec_ready[index]) begin
-            pick       = PickSpec;
-            pick_index = ctx_index_t'(index);
-          end
-        end
+      end else if (|spec_ready) begin
+        pick       = PickSpec;
+        pick_index = lowest(spec_ready);
       end
     end
   end
 
-  assign issue_ready_o = pick == PickOffer;
-  assign walk_pop_o    = pick == PickWalk && walk_slot_valid_i;
+  assign walk_pop_o = pick == PickWalk && walk_slot_valid_i;
 
   // --------------------------------------------------------------------------
   // Context of a new or resumed message
@@ -346,8 +448,8 @@ module crl_match_sched #(
 
   // A message that parks has no credit, so the pick never continues it. A
   // message that is not the head also parks ahead of its first scan step.
-  assign end_finish = ending[end_index] && ctx_q[end_index].done;
-  assign end_park   = ending[end_index] && !ctx_q[end_index].done;
+  assign end_park   = moved ? park_q[1] : park_q[0];
+  assign end_finish = (moved ? finish_q[1] : finish_q[0]) && !end_park;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -432,8 +534,9 @@ module crl_match_sched #(
 
   assign walk_start_o = walk_start_q;
 
+  // A finish always has its op at c11, so the stage term covers it
   always_comb begin
-    book_idle_o = !(|stage_valid_i) && !finish_valid_o && !scan_busy_i;
+    book_idle_o = !(|stage_valid_i) && !scan_busy_i;
     for (int index = 0; index < NumContexts; index++) begin
       if (ctx_q[index].valid) book_idle_o = 1'b0;
     end
@@ -444,6 +547,119 @@ module crl_match_sched #(
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Reference slot choice, formed from the live inputs of the pick cycle
+  ctx_mask_t  ref_head;
+  ctx_mask_t  ref_busy;
+  ctx_mask_t  ref_ending;
+  ctx_mask_t  ref_known;
+  ctx_mask_t  ref_walk;
+  ctx_mask_t  ref_spec;
+  pick_e      ref_pick;
+  ctx_index_t ref_index;
+
+  always_comb begin
+    ctx_mask_t continuing;
+    ctx_mask_t free;
+    logic      offer_ok;
+
+    for (int k = 0; k < NumContexts; k++) begin
+      logic younger;
+      logic running;
+      logic walks;
+      logic at_stage3;
+      logic at_stage7;
+
+      ref_head[k] = ctx_q[k].valid && ctx_q[k].msg.rob_index == rob_head_i;
+      ref_busy[k] = 1'b0;
+      younger     = 1'b0;
+      for (int stage = 0; stage <= LastStage; stage++) begin
+        if (stage_valid_i[stage] && stage_ctx_i[stage] == ctx_index_t'(k)) begin
+          if (stage <= 8) ref_busy[k] = 1'b1;
+          if (stage < LastStage) younger = 1'b1;
+        end
+      end
+      ref_ending[k] = stage_valid_i[LastStage] && stage_ctx_i[LastStage] == ctx_index_t'(k) &&
+                      !younger &&
+                      (ctx_q[k].done ||
+                       (!ref_head[k] && (ctx_q[k].ops == 2'd2 || ctx_q[k].next_kind == OpStep)));
+
+      running = ctx_q[k].valid && !ctx_q[k].done &&
+                (ref_head[k] ? !result_stall_i : ctx_q[k].ops < 2'd2);
+      walks = walks_session(ctx_q[k].msg.kind, ctx_q[k].msg.quantity[0]);
+      at_stage3 = stage_valid_i[3] && stage_ctx_i[3] == ctx_index_t'(k);
+      at_stage7 = stage_valid_i[7] && stage_ctx_i[7] == ctx_index_t'(k);
+      ref_walk[k] = running && walks && ctx_q[k].next_kind == OpWalk &&
+                    (walk_slot_valid_i || (walk_done_i && !ref_busy[k]));
+      ref_known[k] = running && !walks && ctx_q[k].known && !ref_busy[k] &&
+                     (ctx_q[k].next_kind != OpStep || ref_head[k]);
+      ref_spec[k] = running && !walks &&
+                    ((at_stage3 && follows_kind(stage3_kind_i)) ||
+                     (!at_stage3 && at_stage7 && follows_kind(stage7_kind_i)));
+    end
+
+    free       = ~valid_mask | ref_ending;
+    offer_ok   = issue_valid_i && |free && (!offer_head || !result_stall_i);
+    continuing = ref_known | ref_walk;
+    if (|(continuing & ref_head)) continuing = continuing & ref_head;
+    ref_pick  = PickNone;
+    ref_index = '0;
+    if (slot_i && enable_i) begin
+      if (|continuing) begin
+        ref_index = lowest(continuing);
+        ref_pick  = ref_walk[ref_index] ? PickWalk : PickKnown;
+      end else if (offer_ok) begin
+        ref_pick  = PickOffer;
+        ref_index = lowest(free);
+      end else if (|ref_spec) begin
+        ref_pick  = PickSpec;
+        ref_index = lowest(ref_spec);
+      end
+    end
+  end
+
+  a_pick_as_reference :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pick == ref_pick && (pick == PickNone || pick_index == ref_index));
+
+  a_take_is_offer_pick :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_ready_o == (pick == PickOffer));
+
+  a_finish_as_reference :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      finish_valid_o == ref_ending[end_index] &&
+      (!finish_valid_o || finish_o.park == !ctx_q[end_index].done));
+
+  // Only contexts are compared with the registered head, so the head may
+  // jump while none is valid
+  a_head_steps_by_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      |valid_mask |-> rob_head_i == head_q || rob_head_i == after(head_q));
+
+  ctx_mask_t walking;
+
+  always_comb begin
+    for (int k = 0; k < NumContexts; k++) begin
+      walking[k] = ctx_q[k].valid && walks_session(ctx_q[k].msg.kind, ctx_q[k].msg.quantity[0]);
+    end
+  end
+
+  a_walk_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      |walking |-> $onehot(valid_mask) && !issue_valid_i);
+
+  // The named check turns only named and walk ops into rejects at c2
+  a_follows_kind_c2_c3 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage_valid_i[2] |=> follows_kind($past(stage2_kind_i)) == follows_kind(stage3_kind_i));
+
+  a_follows_kind_c6_c7 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage_valid_i[6] |=> follows_kind($past(stage6_kind_i)) == follows_kind(stage7_kind_i));
+
+  a_last_stage_in_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (stage_valid_i[3] || stage_valid_i[7] || stage_valid_i[LastStage]) |-> slot_i);
+
   a_offer_free_context :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       issue_ready_o |-> issue_valid_i && (!ctx_q[pick_index].valid || ending[pick_index]));
@@ -454,7 +670,6 @@ module crl_match_sched #(
   a_non_head_two_records :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       op_valid_o && !is_head[op_ctx_o] && pick != PickOffer |-> ctx_q[op_ctx_o].ops < 2'd2);
-
 `endif
 
 endmodule

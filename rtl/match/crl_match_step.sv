@@ -15,6 +15,7 @@ module crl_match_step #(
     input crl_match_pkg::op_t op3_i,
     input crl_match_pkg::op_t op5_i,
     input crl_match_pkg::op_t op6_i,
+    input crl_match_pkg::op_t op7_i,
     input crl_match_pkg::op_t op8_i,
     input crl_match_pkg::op_t op10_i,
     input crl_match_pkg::op_t op11_i,
@@ -130,12 +131,26 @@ module crl_match_step #(
     auction_entry_occupied_o = entry_occupied;
     auction_entry_visible_o  = SumW'(level_i.visible);
     auction_entry_hidden_o   = SumW'(level_i.hidden);
-    auction_ctx_o            = ctx_i[op8_i.ctx].prog.auction;
     auction_next_low_o       = op10_i.low_tick;
     auction_next_high_o      = op10_i.high_tick;
   end
 
   assign step_done = auction_step_valid_i;
+
+  // The running context leaves a register loaded at c7. Nothing writes a
+  // context's sums in the pick cycle, where c7 falls, except a new message
+  // into a free context, and a context with an op at c7 is never free.
+  if (Cfg.EnAuction) begin : gen_ctx_out
+    crl_auction_ctx_t auction_ctx_q;
+
+    always_ff @(posedge clk_i) begin
+      auction_ctx_q <= ctx_i[op7_i.ctx].prog.auction;
+    end
+
+    assign auction_ctx_o = auction_ctx_q;
+  end else begin : gen_no_ctx_out
+    assign auction_ctx_o = '0;
+  end
 
   // ==========================================================================
   // Outcome at c10
@@ -203,7 +218,8 @@ module crl_match_step #(
   assign result_valid_o = step_done;
 
   logic unused_fields;
-  assign unused_fields = ^{ctx3, ctx10, ctx14, op3_i, op5_i, op6_i, op8_i, op10_i, op11_i, level_i};
+  assign unused_fields = ^{ctx3, ctx10, ctx14, op3_i, op5_i, op6_i, op7_i, op8_i, op10_i, op11_i,
+                           level_i};
 
   // ==========================================================================
   // Assertions
@@ -212,6 +228,10 @@ module crl_match_step #(
 `ifndef SYNTHESIS
   a_step_tail :
   assert property (@(posedge clk_i) disable iff (!rst_ni) step_done == tail_valid_q[14]);
+
+  a_context_out_at_c8 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      is_step(op8_i.valid, op8_i.kind) |-> auction_ctx_o == ctx_i[op8_i.ctx].prog.auction);
 
   a_step_head_walks_inside :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
