@@ -548,6 +548,47 @@ offers it by that op's c15. A context is held from the pick to its last
 op's c11, and the pick in that cycle can already give it to a new message,
 so three contexts carry one single-op message per slot.
 
+The slot choice is prepared in the cycle before the pick cycle, so that the
+pick and ``issue_ready`` leave a few gates after registers. In that cycle
+ops sit only at c2, c6 and c10, and the only context writes still to land
+are a scan step's outcome at c10 and its sums at c14. The scheduler forms
+each condition of the pick from that state as it will stand in the pick
+cycle and registers it. The reorder buffer head can advance by one entry in
+between, so every condition that depends on the head is formed for the
+current head and for the entry after it. The pick cycle selects between the
+two by comparing ``rob_head`` with its copy from the cycle before (bit 0
+alone when MaxInFlight is even or 1). The stall, the dispatcher's offer,
+the walker and the init flag are taken as they stand in the pick cycle. The
+registers below are loaded in every cycle and read only in the pick cycle.
+
+================  ===============================================================
+Register          Holds, for the pick cycle
+================  ===============================================================
+``head_stay_q``   Context valid and its message is the head
+``head_next_q``   Context valid and its message is the entry after the head
+``few_ops_q``     Fewer than two ops since issue or resume (credit when not head)
+``known_base_q``  Known continuation with no op at c3 or c7, credit aside
+``step_q``        Next op is a scan step, which needs the head
+``spec_base_q``   Speculative continuation possible, credit aside
+``walk_base_q``   Session walk with a walk op next, credit aside
+``busy_q``        An op of the context at c3 or c7
+``ending_q``      Op at c11 ends or parks its message, per head case
+``free_index_q``  Lowest free context, per head case
+``ready_q``       An offer can be taken, per head case and stall value
+``finish_q``      Finish at c11, per head case
+``park_q``        Park at c11, per head case
+``head_q``        ``rob_head`` of the cycle before
+================  ===============================================================
+
+``issue_ready`` is the offer's valid, the ``ready_q`` bit of the head case
+and the stall, and, while the stall is high, the compare of the offer's
+index with the head, about five gates from the ports. A session walk is a
+barrier and runs with no other context and no offer, so walks are left out
+of that term. The finish and park to the dispatcher are one multiplexer
+after ``finish_q`` and ``park_q``. In simulation the scheduler also forms
+the pick from the live inputs of the pick cycle in one cycle, and
+assertions compare the two picks, the take and the finish in every slot.
+
 The book pipeline's share of the latency budget (section 6) runs from the
 issue handshake in the pick cycle before c0 to the record written into the
 reorder buffer at the end of c10. For an order that fills one resting order
