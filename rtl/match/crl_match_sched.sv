@@ -304,8 +304,17 @@ module crl_match_sched #(
   logic       offer_head;
 
   // A session walk is a barrier, so no offer waits while a walk runs and the
-  // walk is left out of the take. The take is a few gates after registers.
-  assign offer_head    = issue_i.msg.rob_index == rob_head_i;
+  // walk is left out of the take. The take is a few gates after registers,
+  // and the pick forms its own copy so that the port gate drives the port
+  // alone. Indices stay below MaxInFlight, so the compare takes their low
+  // bits only.
+  localparam int unsigned IndexBits = rob_w(Cfg);
+
+  logic offer_ok;
+
+  assign offer_head    = issue_i.msg.rob_index[IndexBits-1:0] == rob_head_i[IndexBits-1:0];
+  assign offer_ok      = issue_valid_i &&
+                         (result_stall_i ? ready_q[moved][1] && !offer_head : ready_q[moved][0]);
   assign issue_ready_o = enable_i && issue_valid_i &&
                          (result_stall_i ? ready_q[moved][1] && !offer_head : ready_q[moved][0]);
 
@@ -321,7 +330,7 @@ module crl_match_sched #(
       if (|continuing) begin
         pick_index = lowest(continuing);
         pick       = walk_ready[pick_index] ? PickWalk : PickKnown;
-      end else if (issue_ready_o) begin
+      end else if (offer_ok) begin
         pick       = PickOffer;
         pick_index = free_index;
       end else if (|spec_ready) begin
@@ -560,7 +569,7 @@ module crl_match_sched #(
   always_comb begin
     ctx_mask_t continuing;
     ctx_mask_t free;
-    logic      offer_ok;
+    logic      ref_offer;
 
     for (int k = 0; k < NumContexts; k++) begin
       logic younger;
@@ -598,7 +607,8 @@ module crl_match_sched #(
     end
 
     free       = ~valid_mask | ref_ending;
-    offer_ok   = issue_valid_i && |free && (!offer_head || !result_stall_i);
+    ref_offer  = issue_valid_i && |free &&
+                 (issue_i.msg.rob_index != rob_head_i || !result_stall_i);
     continuing = ref_known | ref_walk;
     if (|(continuing & ref_head)) continuing = continuing & ref_head;
     ref_pick  = PickNone;
@@ -607,7 +617,7 @@ module crl_match_sched #(
       if (|continuing) begin
         ref_index = lowest(continuing);
         ref_pick  = ref_walk[ref_index] ? PickWalk : PickKnown;
-      end else if (offer_ok) begin
+      end else if (ref_offer) begin
         ref_pick  = PickOffer;
         ref_index = lowest(free);
       end else if (|ref_spec) begin
