@@ -2650,6 +2650,7 @@ module tb_crl_book #(
   endtask
 
 `include "dv/unit/book/tb_crl_book_session.svh"
+`include "dv/unit/book/tb_crl_book_core.svh"
 
   // Sweeps whose every fill takes the remaining quantity that the fill before
   // it left in the context, with the next fill issued 4, 8 or 12 cycles later
@@ -2910,6 +2911,10 @@ module tb_crl_book #(
       "walk_row":      test_walk_row(messages);
       "follow_tick":   test_follow_tick(messages);
       "record_scan":   test_record_scan_mix(messages);
+      "core_fok":      test_core_fok_levels();
+      "core_follow":   test_core_slack_follow(messages);
+      "core_stp":      test_core_stp_sweep();
+      "core_band":     test_core_band();
       default:         $fatal(1, "unknown test %s", test_name);
     endcase
     wait_idle();
