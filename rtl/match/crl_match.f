@@ -9,6 +9,7 @@ rtl/match/crl_match_record.sv
 rtl/match/crl_match_write.sv
 rtl/match/crl_match_outcome.sv
 rtl/match/crl_match_exec.sv
+rtl/match/crl_match_sums.sv
 rtl/match/crl_match_account.sv
 rtl/match/crl_match_best.sv
 rtl/match/crl_match_step.sv

@@ -9,8 +9,9 @@ module crl_match_exec #(
     input logic clk_i,
     input logic rst_ni,
 
-    // Kind of the op at c7, which is the next op_i
-    input crl_match_pkg::op_kind_e kind7_i,
+    // Op at c7 and its context, which is the next op_i
+    input crl_match_pkg::op_t  op7_i,
+    input crl_match_pkg::ctx_t ctx7_i,
 
     input crl_match_pkg::op_t                       op_i,
     input crl_match_pkg::ctx_t                      ctx_i,
@@ -27,12 +28,10 @@ module crl_match_exec #(
     output crl_match_pkg::op_kind_e update_kind_o,
     output logic                    update_done_o,
 
-    // Inputs of the fill datapath and the compares, for the sums at c9
-    output crl_match_pkg::op_t                      account_op_o,
-    output logic                [crl_pkg::SlotW-1:0] account_next_o,
-    output logic                                    used_up_o,
-    output logic                                    cross_spent_o,
-    output logic                                    scan_reached_o
+    // Terms of the sums at c9, and the compares they must agree with
+    output crl_match_pkg::sum_terms_t terms_o,
+    output logic                      used_up_o,
+    output logic                      cross_spent_o
 );
 
   import crl_pkg::*;
@@ -42,25 +41,94 @@ module crl_match_exec #(
     return kind inside {OpFill, OpSweep, OpScan, OpCross};
   endfunction
 
+  typedef logic [QtyW+2:0] scan_qty_t;
+
+  // ==========================================================================
+  // c7: terms that do not depend on the order row
+  // ==========================================================================
+
+  // The context read here already holds the c9 sums of the op 4 cycles ahead,
+  // which it took at this op's c5. Nothing writes the progress of this
+  // context between here and c8.
+  crl_ctx_t         prog7;
+  logic             by_order7;
+  logic [QtyW-1:0]  count7;
+  logic             level_end7;
+  logic             hidden_counts7;
+  logic             carried7;
+  logic [QtyW-1:0]  scan_base7;
+  scan_qty_t        scan_slack7;
+  scan_qty_t        level_excess7;
+  logic             level_high7;
+
+  assign prog7 = op7_i.from_head ? op7_i.prog : ctx7_i.prog;
+
+  if (Cfg.EnStp) begin : gen_by_order
+    assign by_order7 = (op7_i.agg.stp_mode != StpNone) && (op7_i.agg.stp_group != '0);
+  end else begin : gen_by_level
+    assign by_order7 = 1'b0;
+  end
+
+  assign count7         = op7_i.at_head ? QtyW'(op7_i.level.count) : prog7.count;
+  assign level_end7     = count7 == QtyW'(1);
+  assign hidden_counts7 = op7_i.agg.stp_mode == StpCancelResting || level_end7;
+  assign carried7       = by_order7 && op7_i.agg.stp_mode != StpCancelResting && level_end7 &&
+                          !op7_i.at_head;
+
+  // A pre-scan sum keeps only the low word, because a level total at or
+  // above 2^32 always reaches the needed quantity
+  assign scan_base7    = prog7.scan_sum + (carried7 ? prog7.filled : '0);
+  assign scan_slack7   = scan_qty_t'(op7_i.agg.needed) - scan_qty_t'(prog7.scan_sum) -
+                         (carried7 ? scan_qty_t'(prog7.filled) : '0);
+  assign level_excess7 = scan_qty_t'(op7_i.level.visible[QtyW-1:0]) +
+                         scan_qty_t'(op7_i.level.hidden[QtyW-1:0]) - scan_slack7;
+  assign level_high7   = op7_i.level.visible[LevelQtyW-1:QtyW] != '0 ||
+                         op7_i.level.hidden[LevelQtyW-1:QtyW] != '0;
+
+  crl_ctx_t        prog_q;
+  logic            row_read_q;
+  logic            by_order_q;
+  logic            hidden_counts_q;
+  logic [QtyW-1:0] count_q;
+  logic [QtyW-1:0] scan_base_q;
+  scan_qty_t       scan_slack_q;
+  logic            own_reached_q;
+  logic            level_reached_q;
+  logic            cross_high_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_read_q <= 1'b0;
+    end else begin
+      row_read_q <= searches_row(op7_i.kind);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    prog_q          <= prog7;
+    by_order_q      <= by_order7;
+    hidden_counts_q <= hidden_counts7;
+    count_q         <= count7;
+    scan_base_q     <= scan_base7;
+    scan_slack_q    <= scan_slack7;
+    own_reached_q   <= prog7.scan_sum >= op7_i.agg.needed;
+    level_reached_q <= level_high7 || !level_excess7[QtyW+2];
+    cross_high_q    <= prog7.auction.buy_total[QtyW+SlotW:QtyW] != '0;
+  end
+
+  // ==========================================================================
+  // c8: compares on the order row
+  // ==========================================================================
+
   op_t                   op8;
   crl_order_t            row8;
   logic                  stp_hit8;
   logic                  keeps_reserve8;
   logic       [     1:0] action8;
+  logic       [QtyW-1:0] remaining8;
 
-  assign row8 = order_rdata_i;
-
-  // The row select fans out to every field of the row, so it is decoded from
-  // the kind at c7 and registered
-  logic row_read8_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      row_read8_q <= 1'b0;
-    end else begin
-      row_read8_q <= searches_row(kind7_i);
-    end
-  end
+  assign row8       = order_rdata_i;
+  assign remaining8 = prog_q.remaining;
 
   if (Cfg.EnStp) begin : gen_stp
     assign stp_hit8 = (op_i.agg.stp_mode != StpNone) && (op_i.agg.stp_group != '0) &&
@@ -74,8 +142,23 @@ module crl_match_exec #(
   logic [QtyW+1:0] decrement_excess8;
 
   assign decrement_excess8 = (QtyW + 2)'(row8.visible) + (QtyW + 2)'(row8.hidden) +
-                             ~(QtyW + 2)'(ctx_i.prog.remaining);
+                             ~(QtyW + 2)'(remaining8);
   assign keeps_reserve8    = !decrement_excess8[QtyW+1];
+
+  // A decrement uses up the aggressor when visible + hidden equals the
+  // remaining quantity. The test x + y == z is made without a carry chain,
+  // as x ^ y ^ z == ((x & y) | ((x | y) & ~z)) << 1.
+  logic [QtyW+1:0] decrement_x8;
+  logic [QtyW+1:0] decrement_y8;
+  logic [QtyW+1:0] decrement_z8;
+  logic            decrement_equal8;
+
+  assign decrement_x8     = (QtyW + 2)'(row8.visible);
+  assign decrement_y8     = (QtyW + 2)'(row8.hidden);
+  assign decrement_z8     = (QtyW + 2)'(remaining8);
+  assign decrement_equal8 = (decrement_x8 ^ decrement_y8 ^ decrement_z8) ==
+                            (((decrement_x8 & decrement_y8) |
+                              ((decrement_x8 | decrement_y8) & ~decrement_z8)) << 1);
 
   always_comb begin
     action8 = ActFill;
@@ -89,21 +172,16 @@ module crl_match_exec #(
   end
 
   // The outcome learns whether the op used up the aggressor or the uncross
-  // volume from compares on the row, in parallel with the written sums.
-  logic [QtyW-1:0]     remaining8;
-  logic [QtyW+SlotW:0] cross_left8;
-  logic                used_up8;
-  logic                cross_spent8;
+  // volume from compares on the row, in parallel with the sums at c9
+  logic used_up8;
+  logic cross_spent8;
 
-  assign remaining8   = ctx_i.prog.remaining;
-  assign cross_left8  = ctx_i.prog.auction.buy_total;
-  assign cross_spent8 = (cross_left8[QtyW+SlotW:QtyW] == '0) &&
-                        (cross_left8[QtyW-1:0] <= row8.visible);
+  assign cross_spent8 = !cross_high_q && (prog_q.auction.buy_total[QtyW-1:0] <= row8.visible);
 
   always_comb begin
     unique case (action8)
       ActFill:   used_up8 = remaining8 <= row8.visible;
-      ActRemove: used_up8 = (op_i.agg.stp_mode == StpDecrement) ? (decrement_excess8 == '1) :
+      ActRemove: used_up8 = (op_i.agg.stp_mode == StpDecrement) ? decrement_equal8 :
                                                                   (remaining8 == '0);
       default:   used_up8 = 1'b1;
     endcase
@@ -111,7 +189,7 @@ module crl_match_exec #(
 
   always_comb begin
     op8 = op_i;
-    if (row_read8_q) begin
+    if (row_read_q) begin
       op8.row = row8;
     end
     op8.action   = action8;
@@ -125,27 +203,45 @@ module crl_match_exec #(
               (row8.stp_group == op_i.agg.stp_group);
   end
 
-  // Progress before this op. A first op carries its own from c1.
-  crl_ctx_t prog8;
+  // A pre-scan by order adds the row to the slack formed at c7, and an
+  // own-group order adds nothing. A scan by level was decided at c7.
+  scan_qty_t scan_excess8;
+  logic      scan_reached8;
 
-  assign prog8 = op_i.from_head ? op_i.prog : ctx_i.prog;
+  assign scan_excess8 = scan_qty_t'(row8.visible) +
+                        (hidden_counts_q ? scan_qty_t'(row8.hidden) : '0) - scan_slack_q;
 
-  op_t                     op_written;
-  logic                    unused_result_valid;
-  crl_result_t             unused_result;
-  logic                    order_write8;
-  logic        [SlotW-1:0] order_addr8;
-  crl_order_t              order_wdata8;
-  logic                    level_write8;
-  crl_level_t              level_wdata8;
-  logic                    bitmap_write8;
-  logic                    scan_reached8;
+  always_comb begin
+    if (!by_order_q) begin
+      scan_reached8 = level_reached_q;
+    end else if (op8.own) begin
+      scan_reached8 = own_reached_q;
+    end else begin
+      scan_reached8 = !scan_excess8[QtyW+2];
+    end
+  end
+
+  // ==========================================================================
+  // c8: write data and outcome
+  // ==========================================================================
+
+  op_t                    op_written;
+  logic                   order_write8;
+  logic       [SlotW-1:0] order_addr8;
+  crl_order_t             order_wdata8;
+  logic                   level_write8;
+  crl_level_t             level_wdata8;
+  logic                   bitmap_write8;
+  logic                   fill_taken8;
+  logic                   fill_refill8;
+  logic                   fill_done8;
 
   crl_match_write #(
       .Cfg(Cfg)
   ) u_write (
       .op_i          (op8),
       .ctx_i         (ctx_i),
+      .prog_i        (prog_q),
       .next_i        (next_rdata_i),
       .bits_i        (bits_i),
       .op_o          (op_written),
@@ -156,30 +252,17 @@ module crl_match_exec #(
       .level_wdata_o (level_wdata8),
       .bitmap_write_o(bitmap_write8),
       .bitmap_wdata_o(bitmap_wdata_o),
-      .scan_reached_o(scan_reached8),
-      .result_valid_o(unused_result_valid),
-      .result_o      (unused_result)
+      .fill_taken_o  (fill_taken8),
+      .fill_refill_o (fill_refill8),
+      .fill_done_o   (fill_done8)
   );
 
-  // The progress sums are formed at c9 from registered terms. The outcome
-  // here sees the progress before the op and takes its flags from the
-  // compares.
-  op_t  op_decided;
   logic scan_more8;
 
-  assign scan_more8 = (op_i.at_head ? QtyW'(op_i.level.count) : prog8.count) != QtyW'(1);
-
-  always_comb begin
-    op_decided                        = op_written;
-    op_decided.prog.remaining         = prog8.remaining;
-    op_decided.prog.filled            = prog8.filled;
-    op_decided.prog.scan_sum          = prog8.scan_sum;
-    op_decided.prog.count             = prog8.count;
-    op_decided.prog.auction.buy_total = prog8.auction.buy_total;
-  end
+  assign scan_more8 = count_q != QtyW'(1);
 
   crl_match_outcome u_outcome (
-      .op_i          (op_decided),
+      .op_i          (op_written),
       .ctx_i         (ctx_i),
       .scan_reached_i(scan_reached8),
       .scan_more_i   (scan_more8),
@@ -190,25 +273,39 @@ module crl_match_exec #(
       .update_done_o (update_done_o)
   );
 
-  // The account stage recomputes the sums from the same inputs, so it takes
-  // the op as it entered the datapath here with its progress before the op
+  // Terms of the c9 sums
   always_comb begin
-    account_op_o           = op8;
-    account_op_o.prog      = prog8;
-    account_op_o.from_head = 1'b1;
+    terms_o              = '0;
+    terms_o.visible      = op8.row.visible;
+    terms_o.hidden       = op8.row.hidden;
+    terms_o.taken        = fill_taken8;
+    terms_o.refill       = fill_refill8;
+    terms_o.done         = fill_done8;
+    terms_o.scan_reached = scan_reached8;
+    terms_o.scan_count   = count_q;
+    terms_o.scan_base    = scan_base_q;
+    if (by_order_q) begin
+      if (op8.own) begin
+        terms_o.scan_base = prog_q.scan_sum;
+      end else begin
+        terms_o.scan_visible = row8.visible;
+        terms_o.scan_hidden  = hidden_counts_q ? row8.hidden : '0;
+      end
+    end else begin
+      terms_o.scan_visible = op_i.level.visible[QtyW-1:0];
+      terms_o.scan_hidden  = op_i.level.hidden[QtyW-1:0];
+    end
   end
 
-  logic unused_result_fields;
-  assign unused_result_fields = ^{unused_result_valid, unused_result};
+  logic unused_fields;
+  assign unused_fields = ^{op7_i, ctx7_i};
 
-  assign account_next_o = next_rdata_i;
-  assign used_up_o      = used_up8;
-  assign cross_spent_o  = cross_spent8;
-  assign scan_reached_o = scan_reached8;
+  assign used_up_o     = used_up8;
+  assign cross_spent_o = cross_spent8;
 
   // The order and level fields carry the write data from here on
   always_comb begin
-    op_o            = op_decided;
+    op_o            = op_written;
     op_o.row        = order_wdata8;
     op_o.level      = level_wdata8;
     op_o.order_we   = order_write8;
@@ -217,10 +314,23 @@ module crl_match_exec #(
     op_o.bitmap_we  = bitmap_write8;
   end
 
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
 `ifndef SYNTHESIS
   a_row_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      op_i.valid |-> row_read8_q == searches_row(op_i.kind));
+      op_i.valid |-> row_read_q == searches_row(op_i.kind));
+
+  // The progress read at c7 is still the context's at c8
+  a_prog_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      op_i.valid && !op_i.from_head |-> prog_q == ctx_i.prog);
+
+  a_prog_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      op_i.valid && op_i.from_head |-> prog_q == op_i.prog);
 `endif
 
 endmodule

@@ -18,10 +18,7 @@ module crl_match_fill #(
     output logic                                    taken_o,
     output logic                                    refill_o,
     output logic                                    resting_done_o,
-    output logic                                    level_empty_o,
-    output logic                [crl_pkg::QtyW-1:0] remaining_o,
-    output logic                [crl_pkg::QtyW-1:0] quantity_o,
-    output logic                [crl_pkg::QtyW-1:0] leaves_o
+    output logic                                    level_empty_o
 );
 
   import crl_pkg::*;
@@ -75,15 +72,11 @@ module crl_match_fill #(
 
   logic [QtyW-1:0] leaves;
   logic [QtyW-1:0] visible_left;
-  logic [QtyW-1:0] remaining_left;
-  logic [QtyW-1:0] leaves_left;
   logic [QtyW-1:0] refill_qty;
 
-  assign leaves         = visible + hidden;
-  assign visible_left   = visible - partial_i;
-  assign remaining_left = remaining_i - visible;
-  assign leaves_left    = visible + hidden - partial_i;
-  assign refill_qty     = peak_below_hidden ? peak : hidden;
+  assign leaves       = visible + hidden;
+  assign visible_left = visible - partial_i;
+  assign refill_qty   = peak_below_hidden ? peak : hidden;
 
   // A level total changes by less than 2^33 per op, so each new total adds
   // the order quantities to the low word only and picks the high part from
@@ -159,35 +152,6 @@ module crl_match_fill #(
     end else begin
       visible_taken = visible_refill_hidden;
     end
-  end
-
-  // --------------------------------------------------------------------------
-  // Quantities
-  // --------------------------------------------------------------------------
-
-  always_comb begin
-    unique case (action_i)
-      ActFill: begin
-        remaining_o = taken ? remaining_left : '0;
-        quantity_o  = taken ? visible : partial_i;
-        leaves_o    = taken ? hidden : leaves_left;
-      end
-      ActRemove: begin
-        remaining_o = remaining_i;
-        quantity_o  = leaves;
-        leaves_o    = '0;
-      end
-      ActReduce: begin
-        remaining_o = '0;
-        quantity_o  = remaining_i;
-        leaves_o    = leaves - remaining_i;
-      end
-      default: begin
-        remaining_o = '0;
-        quantity_o  = remaining_i;
-        leaves_o    = leaves;
-      end
-    endcase
   end
 
   // --------------------------------------------------------------------------

@@ -32,6 +32,14 @@ module crl_match_outcome (
   assign worse_found8 = (op8.side == SideSell) ? op8.low_found : op8.high_found;
   assign worse_tick8  = (op8.side == SideSell) ? op8.low_tick : op8.high_tick;
 
+  // Whether a fill empties its level is known late in c8, so the limit
+  // compare is made for both next ticks ahead of that choice
+  logic same_crosses8;
+  logic worse_crosses8;
+
+  assign same_crosses8  = crosses(op8.agg.side, op8.tick, op8.prog.limit_tick);
+  assign worse_crosses8 = worse_found8 && crosses(op8.agg.side, worse_tick8, op8.prog.limit_tick);
+
   // Outcome: the next op of the message
   logic rests8;
 
@@ -53,7 +61,7 @@ module crl_match_outcome (
           update_done_o = 1'b1;
         end else if (op8.prog.flags[FlagStpCancel]) begin
           update_kind_o = OpRemainder;
-        end else if (next_found && crosses(op8.agg.side, next_tick, op8.prog.limit_tick)) begin
+        end else if (op8.emptied ? worse_crosses8 : same_crosses8) begin
           update_kind_o = OpFill;
           update_prog_o.cursor_tick = next_tick;
         end else begin

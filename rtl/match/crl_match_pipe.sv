@@ -472,15 +472,13 @@ module crl_match_pipe #(
   // c8: head order data, book write data, outcome
   // ==========================================================================
 
-  ctx_t        ctx8;
-  op_t         op_exec;
-  op_t         op_d9;
-  bits_t       bitmap_wdata8;
-  op_t         account_op8;
-  logic [SlotW-1:0] account_next8;
-  logic        used_up8;
-  logic        cross_spent8;
-  logic        scan_reached8;
+  ctx_t       ctx8;
+  op_t        op_exec;
+  op_t        op_d9;
+  bits_t      bitmap_wdata8;
+  sum_terms_t terms8;
+  logic       used_up8;
+  logic       cross_spent8;
 
   assign ctx8 = ctx_i[op_q[8].ctx];
 
@@ -489,7 +487,8 @@ module crl_match_pipe #(
   ) u_exec (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .kind7_i       (op_q[7].kind),
+      .op7_i         (op_q[7]),
+      .ctx7_i        (ctx_i[op_q[7].ctx]),
       .op_i          (with_ffs(op_q[8], 8)),
       .ctx_i         (ctx8),
       .order_rdata_i (order_rdata_i),
@@ -500,11 +499,9 @@ module crl_match_pipe #(
       .update_prog_o (update_prog_o),
       .update_kind_o (update_kind_o),
       .update_done_o (update_done_o),
-      .account_op_o  (account_op8),
-      .account_next_o(account_next8),
+      .terms_o       (terms8),
       .used_up_o     (used_up8),
-      .cross_spent_o (cross_spent8),
-      .scan_reached_o(scan_reached8)
+      .cross_spent_o (cross_spent8)
   );
 
   assign op_d9 = snoop(op_exec, 1'b0);
@@ -524,13 +521,12 @@ module crl_match_pipe #(
   ) u_account (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .op8_i          (account_op8),
-      .next8_i        (account_next8),
-      .used_up8_i     (used_up8),
-      .cross_spent8_i (cross_spent8),
-      .scan_reached8_i(scan_reached8),
-      .outcome8_i     (update_prog_o),
-      .ctx9_i         (ctx9),
+      .terms8_i      (terms8),
+      .used_up8_i    (used_up8),
+      .cross_spent8_i(cross_spent8),
+      .outcome8_i    (update_prog_o),
+      .op9_i         (op_q[9]),
+      .ctx9_i        (ctx9),
       .sums_valid_o   (sums_valid_o),
       .sums_prog_o    (sums_prog_o),
       .result_valid_o (has_result9),

@@ -171,6 +171,25 @@ package crl_match_pkg;
   } op_t;
 
   // --------------------------------------------------------------------------
+  // Terms of the c9 sums
+  // --------------------------------------------------------------------------
+
+  // What the sums and the record at c9 need from c8 beyond the op itself,
+  // whose row and level fields carry the write data by then
+  typedef struct packed {
+    logic [QtyW-1:0] visible;
+    logic [QtyW-1:0] hidden;
+    logic            taken;
+    logic            refill;
+    logic            done;
+    logic            scan_reached;
+    logic [QtyW-1:0] scan_base;
+    logic [QtyW-1:0] scan_visible;
+    logic [QtyW-1:0] scan_hidden;
+    logic [QtyW-1:0] scan_count;
+  } sum_terms_t;
+
+  // --------------------------------------------------------------------------
   // Helpers
   // --------------------------------------------------------------------------
 

@@ -1,6 +1,6 @@
 // ============================================================================
 // crl_match_write.sv
-// Book writes and progress of an op at c8
+// Book write data of an op at c8
 // ============================================================================
 
 module crl_match_write #(
@@ -8,6 +8,7 @@ module crl_match_write #(
 ) (
     input crl_match_pkg::op_t                       op_i,
     input crl_match_pkg::ctx_t                      ctx_i,
+    input crl_pkg::crl_ctx_t                        prog_i,
     input logic                [crl_pkg::SlotW-1:0] next_i,
     input logic                [  Cfg.NumTicks-1:0] bits_i,
 
@@ -19,9 +20,9 @@ module crl_match_write #(
     output crl_pkg::crl_level_t                       level_wdata_o,
     output logic                                      bitmap_write_o,
     output logic                 [  Cfg.NumTicks-1:0] bitmap_wdata_o,
-    output logic                                      scan_reached_o,
-    output logic                                      result_valid_o,
-    output crl_pkg::crl_result_t                      result_o
+    output logic                                      fill_taken_o,
+    output logic                                      fill_refill_o,
+    output logic                                      fill_done_o
 );
 
   import crl_pkg::*;
@@ -50,11 +51,9 @@ module crl_match_write #(
   assign ctx6  = ctx_i;
   assign next6 = next_i;
 
-  // A first op carries the progress it set up at c1; later ops take the
-  // context, which their predecessor updated at its c8.
   crl_ctx_t prog6;
 
-  assign prog6 = op6.from_head ? op6.prog : ctx6.prog;
+  assign prog6 = prog_i;
 
   // A fill that leaves visible quantity behind takes the remaining quantity,
   // and an uncross fill the rest of its volume, saturated to the order width
@@ -75,9 +74,6 @@ module crl_match_write #(
   logic                  fill_refill;
   logic                  fill_done;
   logic                  fill_empty;
-  logic       [QtyW-1:0] fill_remaining;
-  logic       [QtyW-1:0] fill_quantity;
-  logic       [QtyW-1:0] fill_leaves;
 
   crl_match_fill #(
       .Cfg(Cfg)
@@ -93,33 +89,18 @@ module crl_match_write #(
       .taken_o       (fill_taken),
       .refill_o      (fill_refill),
       .resting_done_o(fill_done),
-      .level_empty_o (fill_empty),
-      .remaining_o   (fill_remaining),
-      .quantity_o    (fill_quantity),
-      .leaves_o      (fill_leaves)
+      .level_empty_o (fill_empty)
   );
-
-  // A decrement that removes the resting order also reduces the aggressor
-  logic [QtyW-1:0] agg_left6;
-
-  always_comb begin
-    agg_left6 = fill_remaining;
-    if (op6.action == ActRemove && op6.agg.stp_mode == StpDecrement) begin
-      agg_left6 = prog6.remaining - (op6.row.visible + op6.row.hidden);
-    end
-  end
 
   // Unlink and reduce arithmetic of a named, walked or swept order
   logic                   unlink_is_head;
   logic                   unlink_is_tail;
   logic                   unlink_empties;
   crl_level_t             unlink_level;
-  logic       [ QtyW-1:0] target_leaves;
   logic       [ QtyW-1:0] reduce_visible;
   logic       [ QtyW-1:0] reduce_hidden;
   logic       [SlotW-1:0] unlink_next;
 
-  assign target_leaves  = op6.row.visible + op6.row.hidden;
   assign reduce_visible = min_qty(op6.row.visible, ctx6.msg.quantity);
   assign reduce_hidden  = ctx6.msg.quantity - reduce_visible;
   assign unlink_is_head = op6.level.head == op6.slot;
@@ -246,68 +227,14 @@ module crl_match_write #(
     place_row.tif        = op6.agg.tif;
   end
 
-  // Pre-scan sums
-  logic            scan_by_order;
-  logic            scan_level_end;
-  logic [QtyW-1:0] scan_pending;
-  logic [QtyW-1:0] scan_sum;
-  logic [QtyW-1:0] scan_count;
+  // An own-group order ends a pre-scan by order unless it is skipped
+  logic scan_stops;
 
-  if (Cfg.EnStp) begin : gen_scan_by_order
-    assign scan_by_order = (op6.agg.stp_mode != StpNone) && (op6.agg.stp_group != '0);
-  end else begin : gen_scan_by_level
-    assign scan_by_order = 1'b0;
-  end
-  assign scan_count     = op6.at_head ? 32'(op6.level.count) : prog6.count;
-  assign scan_level_end = scan_count == 32'd1;
-  assign scan_pending   = (op6.at_head ? '0 : prog6.filled) + (op6.own ? '0 : op6.row.hidden);
-
-  // The saturated sum needs only the low word of the total, because a level
-  // total at or above 2^32 always reaches the needed quantity. The addends
-  // are chosen from registered fields, and an own-group order selects the old
-  // sum after the adders, so the row feeds one carry-save tree.
-  typedef logic [QtyW+2:0] scan_qty_t;
-
-  scan_qty_t scan_visible;
-  scan_qty_t scan_hidden;
-  scan_qty_t scan_carried;
-  logic [QtyW-1:0] scan_total;
-  scan_qty_t scan_excess;
-  logic      scan_level_high;
-  logic      scan_reached;
-
-  always_comb begin
-    scan_visible = scan_qty_t'(op6.level.visible[QtyW-1:0]);
-    scan_hidden  = scan_qty_t'(op6.level.hidden[QtyW-1:0]);
-    scan_carried = '0;
-    if (scan_by_order) begin
-      scan_visible = scan_qty_t'(op6.row.visible);
-      scan_hidden  = '0;
-      if (op6.agg.stp_mode == StpCancelResting || scan_level_end) begin
-        scan_hidden = scan_qty_t'(op6.row.hidden);
-      end
-      if (op6.agg.stp_mode != StpCancelResting && scan_level_end && !op6.at_head) begin
-        scan_carried = scan_qty_t'(prog6.filled);
-      end
-    end
-  end
-
-  assign scan_level_high = !scan_by_order &&
-                           (op6.level.visible[LevelQtyW-1:QtyW] != '0 ||
-                            op6.level.hidden[LevelQtyW-1:QtyW] != '0);
-  assign scan_total  = prog6.scan_sum + scan_visible[QtyW-1:0] + scan_hidden[QtyW-1:0] +
-                       scan_carried[QtyW-1:0];
-  assign scan_excess = scan_qty_t'(prog6.scan_sum) + scan_visible + scan_hidden + scan_carried -
-                       scan_qty_t'(op6.agg.needed);
-
-  always_comb begin
-    if (scan_by_order && op6.own) begin
-      scan_reached = prog6.scan_sum >= op6.agg.needed;
-      scan_sum     = scan_reached ? op6.agg.needed : prog6.scan_sum;
-    end else begin
-      scan_reached = scan_level_high || !scan_excess[QtyW+2];
-      scan_sum     = scan_reached ? op6.agg.needed : scan_total;
-    end
+  if (Cfg.EnStp) begin : gen_scan_stop
+    assign scan_stops = op6.own && op6.agg.stp_mode != StpNone && op6.agg.stp_group != '0 &&
+                        op6.agg.stp_mode != StpCancelResting;
+  end else begin : gen_no_scan_stop
+    assign scan_stops = 1'b0;
   end
 
   // Which writes the op makes
@@ -383,32 +310,7 @@ module crl_match_write #(
         bits_i & ~tick_bit(op6.tick);
   end
 
-  // Result record
-  logic        has_result6;
-  crl_result_t result6;
-
-  crl_match_record #(
-      .Cfg(Cfg)
-  ) u_record (
-      .op_i            (op6),
-      .ctx_i           (ctx6),
-      .prog_i          (prog6),
-      .fill_display_i  (fill_row.visible),
-      .fill_refill_i   (fill_refill),
-      .fill_done_i     (fill_done),
-      .fill_remaining_i(fill_remaining),
-      .fill_quantity_i (fill_quantity),
-      .fill_leaves_i   (fill_leaves),
-      .agg_left_i      (agg_left6),
-      .place_visible_i (place_visible),
-      .target_leaves_i (target_leaves),
-      .reduce_visible_i(reduce_visible),
-      .scan_sum_i      (scan_sum),
-      .valid_o         (has_result6),
-      .result_o        (result6)
-  );
-
-  // Progress of the message after this op
+  // Links, instrument row enables and flags of the progress
   logic [SlotW-1:0] link_tail6;
 
   assign link_tail6 = op6.level.tail;
@@ -464,42 +366,13 @@ module crl_match_write #(
     op_o.dyn_we = op6.valid && ((op6.kind == OpDyn && !op6.to_auction) ||
                                  (order_write6 || level_write6 || bitmap_write6));
 
-    // Progress
-    unique case (op6.kind)
-      OpHead, OpFill: begin
-        if (op6.kind == OpFill) begin
-          op_o.prog.remaining = agg_left6;
-          if (op6.action == ActFill) begin
-            op_o.prog.filled = fill_taken ? prog6.filled + op6.row.visible :
-                                            prog6.filled + fill_partial;
-          end
-          if (op6.stp_both) begin
-            op_o.prog.flags[FlagStpCancel] = 1'b1;
-          end
-        end
-      end
-      OpScan: begin
-        op_o.prog.scan_sum = scan_sum;
-        op_o.prog.filled   = scan_pending;
-        op_o.prog.count    = scan_count - 32'd1;
-        if (scan_by_order && op6.own && op6.agg.stp_mode != StpCancelResting) begin
-          op_o.prog.flags[FlagScanStop] = 1'b1;
-        end
-      end
-      OpCross: begin
-        op_o.prog.auction.buy_total = fill_taken ?
-            prog6.auction.buy_total - (QtyW + SlotW + 1)'(op6.row.visible) : '0;
-      end
-      OpWalk: begin
-        op_o.prog.count = prog6.count + 32'(op6.valid);
-      end
-      OpSweep: begin
-        if (!op6.find && op6.own) begin
-          op_o.prog.count = prog6.count + 32'd1;
-        end
-      end
-      default: ;
-    endcase
+    // Progress flags. The sums follow at c9.
+    if (op6.kind == OpFill && op6.stp_both) begin
+      op_o.prog.flags[FlagStpCancel] = 1'b1;
+    end
+    if (op6.kind == OpScan && scan_stops) begin
+      op_o.prog.flags[FlagScanStop] = 1'b1;
+    end
   end
 
 
@@ -510,8 +383,8 @@ module crl_match_write #(
   assign order_addr_o   = (op6.kind == OpPlace) ? agg_slot6 : op6.slot;
   assign level_write_o  = level_write6;
   assign bitmap_write_o = bitmap_write6;
-  assign scan_reached_o = scan_reached;
-  assign result_valid_o = has_result6;
-  assign result_o       = result6;
+  assign fill_taken_o   = fill_taken;
+  assign fill_refill_o  = fill_refill;
+  assign fill_done_o    = fill_done;
 
 endmodule
