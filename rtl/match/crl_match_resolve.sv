@@ -50,12 +50,10 @@ module crl_match_resolve #(
   logic             band_active;
   logic [  TickW:0] band_low2;
   logic [  TickW:0] band_high2;
-  logic             band_reject;
   logic [TickW-1:0] market_limit;
   logic [TickW-1:0] limit;
   logic             opp_valid;
   logic [TickW-1:0] opp_tick;
-  logic             crossing;
   logic             state_reject;
   logic             rests;
 
@@ -66,13 +64,10 @@ module crl_match_resolve #(
   end else begin : gen_no_band
     assign band_active = 1'b0;
   end
-  assign band_low2 = {1'b0, op_i.dyn.ref_tick} - {1'b0, ctx_i.msg.band_ticks};
+
+  // The market limit only goes into a register
+  assign band_low2  = {1'b0, op_i.dyn.ref_tick} - {1'b0, ctx_i.msg.band_ticks};
   assign band_high2 = {1'b0, op_i.dyn.ref_tick} + {1'b0, ctx_i.msg.band_ticks};
-  // Bands apply in the continuous state only, so a call book may take
-  // orders outside them
-  assign band_reject = band_active && continuous && !agg.market &&
-                       (({1'b0, ctx_i.msg.tick} > band_high2) ||
-                        (!band_low2[TickW] && ({1'b0, ctx_i.msg.tick} < band_low2)));
 
   always_comb begin
     if (agg.side == SideBuy) begin
@@ -83,11 +78,52 @@ module crl_match_resolve #(
     end
   end
 
-  assign limit = op_i.first ? (agg.market ? market_limit : ctx_i.msg.tick) : ctx_i.prog.limit_tick;
+  assign limit     = op_i.first ? (agg.market ? market_limit : ctx_i.msg.tick) : ctx_i.prog.limit_tick;
   assign opp_valid = (agg.side == SideBuy) ? op_i.top.ask_valid : op_i.top.bid_valid;
-  assign opp_tick = (agg.side == SideBuy) ? op_i.top.ask_tick : op_i.top.bid_tick;
-  assign crossing = continuous && opp_valid && crosses(agg.side, opp_tick, limit);
-  assign rests = !agg.market && !agg.immediate && !ctx_i.prog.flags[FlagStpCancel];
+  assign opp_tick  = (agg.side == SideBuy) ? op_i.top.ask_tick : op_i.top.bid_tick;
+  assign rests     = !agg.market && !agg.immediate && !ctx_i.prog.flags[FlagStpCancel];
+
+  // The instrument row arrives late in c1, so the band sums are formed from
+  // the message and the top row, and the reference tick meets them only in
+  // a compare. A tick is above ref + band when tick - band > ref, and below
+  // ref - band when tick + band < ref.
+  logic [TickW:0] tick_less_band;
+  logic [TickW:0] tick_plus_band;
+  logic [TickW:0] opp_less_band;
+  logic [TickW:0] opp_plus_band;
+  logic           above_band;
+  logic           below_band;
+  logic           market_crosses;
+  logic           limit_crosses;
+  logic           band_reject;
+  logic           crossing;
+
+  assign tick_less_band = {1'b0, ctx_i.msg.tick} - {1'b0, ctx_i.msg.band_ticks};
+  assign tick_plus_band = {1'b0, ctx_i.msg.tick} + {1'b0, ctx_i.msg.band_ticks};
+  assign opp_less_band  = {1'b0, opp_tick} - {1'b0, ctx_i.msg.band_ticks};
+  assign opp_plus_band  = {1'b0, opp_tick} + {1'b0, ctx_i.msg.band_ticks};
+  assign above_band     = !tick_less_band[TickW] && (tick_less_band[TickW-1:0] > op_i.dyn.ref_tick);
+  assign below_band     = tick_plus_band < {1'b0, op_i.dyn.ref_tick};
+
+  // Bands apply in the continuous state only, so a call book may take
+  // orders outside them
+  assign band_reject = band_active && continuous && !agg.market && (above_band || below_band);
+
+  // A banded market buy reaches the best ask when ask - band <= ref, and a
+  // sell the best bid when bid + band >= ref
+  always_comb begin
+    if (agg.side == SideBuy) begin
+      market_crosses = !band_active || opp_less_band[TickW] ||
+                       (opp_less_band[TickW-1:0] <= op_i.dyn.ref_tick);
+    end else begin
+      market_crosses = !band_active || (opp_plus_band >= {1'b0, op_i.dyn.ref_tick});
+    end
+  end
+
+  assign limit_crosses = (op_i.first && agg.market) ? market_crosses :
+                         crosses(agg.side, opp_tick,
+                                 op_i.first ? ctx_i.msg.tick : ctx_i.prog.limit_tick);
+  assign crossing      = continuous && opp_valid && limit_crosses;
 
   always_comb begin
     unique case (op_i.dyn.state)
@@ -121,7 +157,7 @@ module crl_match_resolve #(
         op_o.from_head = 1'b1;
         op_o.prog = ctx_i.prog;
         op_o.prog.limit_tick = limit;
-        op_o.prog.flags[FlagBlocked] = opp_valid && !crosses(agg.side, opp_tick, limit);
+        op_o.prog.flags[FlagBlocked] = opp_valid && !limit_crosses;
         op_o.reject_free = !agg.modify;
         if (op_i.first && state_reject) begin
           op_o.kind   = OpReject;
