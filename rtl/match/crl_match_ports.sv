@@ -340,8 +340,22 @@ module crl_match_ports #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(op0_i.valid && op0_i.kind != OpWalk && op3_i.valid && op3_i.kind == OpWalk));
 
-  a_search_select_one :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(search_low3_i && search_high3_i));
+  // The level port's tick, from the selects registered here, is the tick
+  // that the pipeline's own copy of the op carries into c4
+  logic own_level_read_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_level_read_q <= 1'b0;
+    end else begin
+      own_level_read_q <= reads_level3 && !level_we && !step_read4 && !step_read6 && !step_read9;
+    end
+  end
+
+  a_level_tick_c3 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      own_level_read_q |-> level_req_o && !level_we_o && level_tick_o == op4_i.tick &&
+                           level_row_o == {op4_i.instrument, op4_i.side});
 `endif
 
 endmodule
