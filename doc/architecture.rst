@@ -313,6 +313,7 @@ Module                     Function
 ``crl_match_follow``       Level tick of a speculative follower at c2
 ``crl_match_exec``         Book write data, self-trade and outcome at c8
 ``crl_match_account``      Progress sums and result record at c9
+``crl_match_sums``         Progress sums and record quantities at c9
 ``crl_match_write``        Order, level, bitmap and link writes of an op
 ``crl_match_record``       Result record of an op
 ``crl_match_best``         New best bid and ask at c9
@@ -413,15 +414,23 @@ c5     level entry arrives and is bypassed (section 4.5.3); the head slot is
        loaded into the order and next port address registers
 c6     head order and its next link read; find-first-set result registered
        (512 ticks or fewer)
-c7     find-first-set result registered (more than 512 ticks)
-c8     head order and next link arrive; book write data, self-trade
-       action, outcome written to the context
-c9     order, link, level and bitmap writes; progress sums and result record
-       formed, sums written to the context
+c7     find-first-set result registered (more than 512 ticks); progress
+       of the message read and the terms of the c8 compares registered
+c8     head order and next link arrive; compares on the row, book write
+       data, self-trade action, outcome written to the context
+c9     order, link, level and bitmap writes; progress sums, record
+       quantities and result record formed, sums written to the context
 c10    result record to the reorder buffer; instrument dynamic row and book
        top row written
 c11    finish or park to the dispatcher
 =====  ========================================================================
+
+The instrument dynamic row arrives at c1 from its RAM macro without an
+output register. The price band is therefore tested by comparing the
+reference tick with sums formed from the message and the top row (a tick
+is above the band when the tick less the band width exceeds the reference
+tick, and a banded market buy reaches the best ask when the ask less the
+band width is at most the reference tick), so no adder follows the row.
 
 The order row and next link arrive at the start of c8 from the wrapper's
 output register. Only what the writes at c9 and the outcome need is formed
@@ -432,23 +441,43 @@ and for a decrement with its visible plus hidden quantity as one carry-save
 sum, and the new quantities are then chosen among the candidate sums. A
 level total changes by less than 2^33 in one op, so the change is added to
 its low 32 bits and the high bits are taken from the old value, its
-increment or its decrement (a carry-select split). The pre-scan keeps only
-the low word of its total, because a level total of 2^32 or more always
-reaches the needed quantity. The outcome takes three flags from the
-compares (remaining quantity used up, uncross volume used up, pre-scan sum
-reached) instead of testing the written sums. Whether the op uses the row
-read at c6 or the row it holds since c2 is decoded from its kind at c7 and
-registered.
+increment or its decrement (a carry-select split). The outcome takes three
+flags from the compares (remaining quantity used up, uncross volume used
+up, pre-scan sum reached) instead of testing the written sums. Whether the
+op uses the row read at c6 or the row it holds since c2 is decoded from its
+kind at c7 and registered.
+
+Everything in these compares that does not depend on the row is prepared
+at c7 in ``crl_match_exec`` and registered. The op reads the progress of
+its message there (from the context, or from the op itself for the first
+op of a message), together with the count that ends a level, the choice of
+the pre-scan terms and the pre-scan slack, which is the needed quantity
+less the pre-scan sum and any hidden quantity carried to the level end.
+A pre-scan step by order then tests the row's visible quantity, plus its
+hidden quantity where it counts, against the slack as one carry-save row
+and one carry chain. A step by level is decided at c7 from the level
+entry, which is final at c6. The pre-scan keeps only the low word of its
+sum, because a level total of 2^32 or more always reaches the needed
+quantity.
+
+The context that c7 reads already holds the sums of the op issued 4 cycles
+earlier, which wrote them at the end of its c9 (the reader's c5). No op
+writes the progress of that context between c7 and c8, and an assertion
+checks that the progress registered at c7 equals the context at c8.
 
 The progress sums of the message (remaining and filled quantity, pre-scan
 sum, the counts of a scan, walk or sweep, the uncross volume left) and the
-result record are formed at c9, by a second instance of the write datapath
-in ``crl_match_account``. It works from the row, level entry, next link and
-progress before the op, all registered at c8, and writes the sums into the
-context at the end of c9. The outcome at c8 writes every other field of the
-progress, and the next kind, done and cursor, so the drop tests and the
-continuation cycles do not move. The first reader of the sums is the next
-op's c8, 4 cycles later at the earliest, and the park at c11.
+quantities of the result record are formed at c9 in ``crl_match_sums``,
+from the op at c9 and the row quantities, fill flags and pre-scan terms
+registered at c8. Each sum is formed in one place only. The record is built
+from the op at c9, whose row holds the write data by then. The fields that
+a record quotes from the row are unchanged by the write, and the read
+quantities come from the registered terms. The outcome at c8 writes every
+other field of the progress, and the next kind, done and cursor, so the
+drop tests and the continuation cycles do not move. At c9 only the sum
+fields of the context change. The first reader of the sums is the c7 of
+the op issued 4 cycles later, two cycles after the write, and the park at
+c11.
 
 A named op's bitmap row arrives at c5 and its find-first-set runs from c6,
 with the result by c8 (512 ticks) or c9 (2,048 ticks), in time for its
