@@ -76,12 +76,14 @@ module crl_match_exec #(
                           !op7_i.at_head;
 
   // A pre-scan sum keeps only the low word, because a level total at or
-  // above 2^32 always reaches the needed quantity
+  // above 2^32 always reaches the needed quantity. A scan by level carries
+  // nothing to the level end.
   assign scan_base7    = prog7.scan_sum + (carried7 ? prog7.filled : '0);
   assign scan_slack7   = scan_qty_t'(op7_i.agg.needed) - scan_qty_t'(prog7.scan_sum) -
                          (carried7 ? scan_qty_t'(prog7.filled) : '0);
   assign level_excess7 = scan_qty_t'(op7_i.level.visible[QtyW-1:0]) +
-                         scan_qty_t'(op7_i.level.hidden[QtyW-1:0]) - scan_slack7;
+                         scan_qty_t'(op7_i.level.hidden[QtyW-1:0]) +
+                         scan_qty_t'(prog7.scan_sum) - scan_qty_t'(op7_i.agg.needed);
   assign level_high7   = op7_i.level.visible[LevelQtyW-1:QtyW] != '0 ||
                          op7_i.level.hidden[LevelQtyW-1:QtyW] != '0;
 
@@ -242,6 +244,7 @@ module crl_match_exec #(
       .op_i          (op8),
       .ctx_i         (ctx_i),
       .prog_i        (prog_q),
+      .head_row_i    (row8),
       .next_i        (next_rdata_i),
       .bits_i        (bits_i),
       .op_o          (op_written),

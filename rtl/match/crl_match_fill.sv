@@ -70,12 +70,12 @@ module crl_match_fill #(
   // Sums
   // --------------------------------------------------------------------------
 
-  logic [QtyW-1:0] leaves;
   logic [QtyW-1:0] visible_left;
+  logic [QtyW-1:0] reduced_left;
   logic [QtyW-1:0] refill_qty;
 
-  assign leaves       = visible + hidden;
   assign visible_left = visible - partial_i;
+  assign reduced_left = visible + hidden - remaining_i;
   assign refill_qty   = peak_below_hidden ? peak : hidden;
 
   // A level total changes by less than 2^33 per op, so each new total adds
@@ -170,7 +170,7 @@ module crl_match_fill #(
         row_o.in_use = 1'b0;
       end
       ActReduce: begin
-        row_o.visible = reduce_in_hidden ? visible : leaves - remaining_i;
+        row_o.visible = reduce_in_hidden ? visible : reduced_left;
         row_o.hidden  = reduce_in_hidden ? hidden - remaining_i : '0;
       end
       default: row_o = resting_i;

@@ -52,6 +52,9 @@ module crl_match_sums (
   // Fill quantities
   // ==========================================================================
 
+  // Differences of the order's whole quantity are written as one three-term
+  // sum each, so that synthesis forms them without two carry chains in series
+
   logic [QtyW-1:0] fill_remaining;
 
   always_comb begin
@@ -59,7 +62,7 @@ module crl_match_sums (
       ActFill: begin
         fill_remaining = terms_i.taken ? remaining - visible : '0;
         quantity_o     = terms_i.taken ? visible : partial;
-        leaves_o       = terms_i.taken ? hidden : leaves - partial;
+        leaves_o       = terms_i.taken ? hidden : visible + hidden - partial;
       end
       ActRemove: begin
         fill_remaining = remaining;
@@ -69,7 +72,7 @@ module crl_match_sums (
       ActReduce: begin
         fill_remaining = '0;
         quantity_o     = remaining;
-        leaves_o       = leaves - remaining;
+        leaves_o       = visible + hidden - remaining;
       end
       default: begin
         fill_remaining = '0;
@@ -83,7 +86,7 @@ module crl_match_sums (
   always_comb begin
     agg_left_o = fill_remaining;
     if (op_i.action == ActRemove && op_i.agg.stp_mode == StpDecrement) begin
-      agg_left_o = remaining - leaves;
+      agg_left_o = remaining - visible - hidden;
     end
   end
 

@@ -9,6 +9,7 @@ module crl_match_write #(
     input crl_match_pkg::op_t                       op_i,
     input crl_match_pkg::ctx_t                      ctx_i,
     input crl_pkg::crl_ctx_t                        prog_i,
+    input crl_pkg::crl_order_t                      head_row_i,
     input logic                [crl_pkg::SlotW-1:0] next_i,
     input logic                [  Cfg.NumTicks-1:0] bits_i,
 
@@ -67,7 +68,8 @@ module crl_match_write #(
     end
   end
 
-  // Fill arithmetic
+  // Fill arithmetic. Only ops that read the head row at c6 fill, so the row
+  // comes straight from the order data port and not through the row select.
   crl_order_t            fill_row;
   crl_level_t            fill_level;
   logic                  fill_taken;
@@ -80,7 +82,7 @@ module crl_match_write #(
   ) u_fill (
       .remaining_i   (prog6.remaining),
       .partial_i     (fill_partial),
-      .resting_i     (op6.row),
+      .resting_i     (head_row_i),
       .level_i       (op6.level),
       .next_i        (next6),
       .action_i      (op6.action),
@@ -97,12 +99,14 @@ module crl_match_write #(
   logic                   unlink_is_tail;
   logic                   unlink_empties;
   crl_level_t             unlink_level;
+  logic                   reduce_in_visible;
   logic       [ QtyW-1:0] reduce_visible;
   logic       [ QtyW-1:0] reduce_hidden;
   logic       [SlotW-1:0] unlink_next;
 
-  assign reduce_visible = min_qty(op6.row.visible, ctx6.msg.quantity);
-  assign reduce_hidden  = ctx6.msg.quantity - reduce_visible;
+  assign reduce_in_visible = ctx6.msg.quantity <= op6.row.visible;
+  assign reduce_visible    = reduce_in_visible ? ctx6.msg.quantity : op6.row.visible;
+  assign reduce_hidden     = reduce_in_visible ? '0 : ctx6.msg.quantity - op6.row.visible;
   assign unlink_is_head = op6.level.head == op6.slot;
   assign unlink_is_tail = op6.level.tail == op6.slot;
   assign unlink_empties = op6.level.count == LevelCountW'(1);
@@ -139,7 +143,6 @@ module crl_match_write #(
   highs_t   hidden_high6;
   low_sum_t visible_low6;
   low_sum_t hidden_low6;
-  logic     reduce_in_visible;
 
   assign visible_high6.same = op6.level.visible[LevelQtyW-1:QtyW];
   assign visible_high6.up   = visible_high6.same + high_t'(1);
@@ -149,7 +152,6 @@ module crl_match_write #(
   assign hidden_high6.down  = hidden_high6.same - high_t'(1);
   assign visible_low6       = low_sum_t'(op6.level.visible[QtyW-1:0]);
   assign hidden_low6        = low_sum_t'(op6.level.hidden[QtyW-1:0]);
-  assign reduce_in_visible  = ctx6.msg.quantity <= op6.row.visible;
 
   always_comb begin
     unlink_level = op6.level;
