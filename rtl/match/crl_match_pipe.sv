@@ -230,7 +230,36 @@ module crl_match_pipe #(
   ctx_t ctx1;
 
   assign ctx1 = ctx_i[op_q[1].ctx];
-  assign op_c1 = snoop(op_q[1], op_q[1].kind != OpWalk);
+
+  // The instrument rows arrive late in c1, so the snoop chooses among the
+  // registered values first and the read data enters the last mux.
+  logic          write_hit1;
+  logic          last_hit1;
+  logic          use_read1;
+  crl_inst_dyn_t dyn_held1;
+  top_t          top_held1;
+
+  assign write_hit1 = dyn_write_i && op_q[10].instrument == op_q[1].instrument;
+  assign last_hit1  = snoop_last_q && snoop_last_index_q == op_q[1].instrument;
+  assign use_read1  = op_q[1].kind != OpWalk && !write_hit1 && !last_hit1;
+
+  always_comb begin
+    dyn_held1 = op_q[1].dyn;
+    top_held1 = op_q[1].top;
+    if (write_hit1) begin
+      dyn_held1 = dyn_write_data_i;
+      top_held1 = top_write_data_i;
+    end else if (op_q[1].kind != OpWalk && last_hit1) begin
+      dyn_held1 = snoop_last_dyn_q;
+      top_held1 = snoop_last_top_q;
+    end
+  end
+
+  always_comb begin
+    op_c1     = op_q[1];
+    op_c1.dyn = use_read1 ? dyn_read_data_i : dyn_held1;
+    op_c1.top = use_read1 ? top_read_data_i : top_held1;
+  end
 
   crl_match_resolve #(
       .Cfg(Cfg)
@@ -247,8 +276,22 @@ module crl_match_pipe #(
 
   assign drop_younger = drop_close && op_q[1].valid && op_q[1].ctx == op_q[5].ctx;
 
+  // Every op that may read its bitmap row at c2 requests it, whatever the
+  // resolution, so that the request does not wait for the instrument row.
+  // The link snoop likewise takes the kind before resolution, which never
+  // makes or changes a named op.
+  op_t op_links1;
+
+  assign op_links1 = snoop_links(op_q[1]);
+
   always_comb begin
-    op_d2 = snoop_links(op_resolved);
+    op_d2           = op_resolved;
+    op_d2.next_slot = op_links1.next_slot;
+    op_d2.next_hit  = op_links1.next_hit;
+    op_d2.prev_slot = op_links1.prev_slot;
+    op_d2.prev_hit  = op_links1.prev_hit;
+    op_d2.bits_read = op_q[1].kind inside {OpHead, OpFill, OpPlace, OpScan, OpSweep, OpStep,
+                                           OpCross};
     if (to_sells1) begin
       op_d2.side = SideSell;
     end
@@ -632,7 +675,7 @@ module crl_match_pipe #(
 
   // Fields of the wide structs that the stages here do not read
   logic unused_fields;
-  assign unused_fields = ^{pick_context_i, ctx5, row2, named_ok};
+  assign unused_fields = ^{pick_context_i, ctx5, row2, named_ok, op_links1};
 
   // ==========================================================================
   // Assertions

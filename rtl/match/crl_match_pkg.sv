@@ -122,6 +122,7 @@ package crl_match_pkg;
     logic [CtxW-1:0]  ctx;
     op_kind_e         kind;
     logic             chain;
+    logic             bits_read;
     logic             from_head;
     logic             find;
     logic [InstW-1:0] instrument;
@@ -202,10 +203,6 @@ package crl_match_pkg;
   // admin mass cancel of a whole instrument sweeps the book.
   function automatic logic walks_session(input crl_book_kind_e kind, input logic all_sessions);
     return (kind == BkMassSession) || (kind == BkMassInstrument && !all_sessions);
-  endfunction
-
-  function automatic logic [QtyW-1:0] min_qty(input logic [QtyW-1:0] a, input logic [QtyW-1:0] b);
-    return (a < b) ? a : b;
   endfunction
 
 endpackage

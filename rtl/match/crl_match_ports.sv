@@ -91,8 +91,7 @@ module crl_match_ports #(
 
   assign named_read0 = op0_i.valid && op0_i.kind inside {OpNamed, OpWalk} &&
                        32'(op0_i.slot) < Cfg.NumOrders;
-  assign reads_bitmap2 = op2_i.valid &&
-                         (op2_i.kind inside {OpFill, OpPlace, OpScan, OpSweep, OpStep, OpCross});
+  assign reads_bitmap2 = op2_i.valid && op2_i.bits_read;
   assign reads_bitmap3 = op3_i.valid && op3_i.kind inside {OpNamed, OpWalk};
   assign reads_level3 = op3_i.valid && !op3_i.find &&
                         (op3_i.kind inside {OpFill, OpPlace, OpScan, OpNamed, OpWalk, OpSweep,

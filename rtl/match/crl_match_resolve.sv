@@ -48,8 +48,8 @@ module crl_match_resolve #(
 
   logic             continuous;
   logic             band_active;
-  logic [  TickW:0] band_low2;
-  logic [  TickW:0] band_high2;
+  logic [TickW-1:0] band_low;
+  logic [TickW-1:0] band_high;
   logic [TickW-1:0] market_limit;
   logic [TickW-1:0] limit;
   logic             opp_valid;
@@ -65,16 +65,23 @@ module crl_match_resolve #(
     assign band_active = 1'b0;
   end
 
-  // The market limit only goes into a register
-  assign band_low2  = {1'b0, op_i.dyn.ref_tick} - {1'b0, ctx_i.msg.band_ticks};
-  assign band_high2 = {1'b0, op_i.dyn.ref_tick} + {1'b0, ctx_i.msg.band_ticks};
+  // The market limit only goes into a register. Its band edge is chosen by
+  // compares of the reference tick with sums of the message, made beside
+  // the edge's own sum.
+  logic [TickW:0] top_less_band;
+
+  assign band_low      = op_i.dyn.ref_tick - ctx_i.msg.band_ticks;
+  assign band_high     = op_i.dyn.ref_tick + ctx_i.msg.band_ticks;
+  assign top_less_band = {1'b0, TopTick} - {1'b0, ctx_i.msg.band_ticks};
 
   always_comb begin
     if (agg.side == SideBuy) begin
-      market_limit = (band_active && band_high2 < {1'b0, TopTick}) ? band_high2[TickW-1:0] :
+      market_limit = (band_active && !top_less_band[TickW] &&
+                      op_i.dyn.ref_tick < top_less_band[TickW-1:0]) ? band_high :
                      TopTick;
     end else begin
-      market_limit = (band_active && !band_low2[TickW]) ? band_low2[TickW-1:0] : '0;
+      market_limit = (band_active && op_i.dyn.ref_tick >= ctx_i.msg.band_ticks) ?
+                     band_low : '0;
     end
   end
 
@@ -120,10 +127,23 @@ module crl_match_resolve #(
     end
   end
 
+  logic [TickW-1:0] head_limit;
+  logic             head_scan;
+  logic             head_opposite;
+
+  assign head_limit    = op_i.first ? ctx_i.msg.tick : ctx_i.prog.limit_tick;
   assign limit_crosses = (op_i.first && agg.market) ? market_crosses :
-                         crosses(agg.side, opp_tick,
-                                 op_i.first ? ctx_i.msg.tick : ctx_i.prog.limit_tick);
+                         crosses(agg.side, opp_tick, head_limit);
   assign crossing      = continuous && opp_valid && limit_crosses;
+  assign head_scan     = op_i.first && agg.prescan && continuous;
+
+  // The side and tick of an op from the head feed the bitmap request that
+  // is registered at c1, so they leave the band out. A market order that the
+  // band stops short of the best opposite tick ends in a remainder, which
+  // reads nothing.
+  assign head_opposite = continuous &&
+                         (agg.market || head_scan ||
+                          (opp_valid && crosses(agg.side, opp_tick, head_limit)));
 
   always_comb begin
     unique case (op_i.dyn.state)
@@ -159,6 +179,14 @@ module crl_match_resolve #(
         op_o.prog.limit_tick = limit;
         op_o.prog.flags[FlagBlocked] = opp_valid && !limit_crosses;
         op_o.reject_free = !agg.modify;
+        op_o.side = head_opposite ? crl_side_e'(~agg.side) : agg.side;
+        op_o.tick = head_opposite ? opp_tick : head_limit;
+        op_o.at_head = head_opposite;
+        if (head_scan) begin
+          op_o.prog.scan_sum = '0;
+          op_o.prog.filled = '0;
+          op_o.prog.flags[FlagLevelStart] = 1'b1;
+        end
         if (op_i.first && state_reject) begin
           op_o.kind   = OpReject;
           op_o.reason = RsnStateForbids;
@@ -168,23 +196,12 @@ module crl_match_resolve #(
         end else if (op_i.first && agg.post_only && crossing) begin
           op_o.kind   = OpReject;
           op_o.reason = RsnPostOnlyCross;
-        end else if (op_i.first && agg.prescan && continuous) begin
+        end else if (head_scan) begin
           op_o.kind = crossing ? OpScan : OpScanEnd;
-          op_o.side = crl_side_e'(~agg.side);
-          op_o.tick = opp_tick;
-          op_o.at_head = 1'b1;
-          op_o.prog.scan_sum = '0;
-          op_o.prog.filled = '0;
-          op_o.prog.flags[FlagLevelStart] = 1'b1;
         end else if (crossing) begin
-          op_o.kind    = OpFill;
-          op_o.side    = crl_side_e'(~agg.side);
-          op_o.tick    = opp_tick;
-          op_o.at_head = 1'b1;
+          op_o.kind = OpFill;
         end else if (rests) begin
           op_o.kind = OpPlace;
-          op_o.side = agg.side;
-          op_o.tick = limit;
         end else begin
           op_o.kind = OpRemainder;
         end
