@@ -426,11 +426,17 @@ c11    finish or park to the dispatcher
 =====  ========================================================================
 
 The instrument dynamic row arrives at c1 from its RAM macro without an
-output register. The price band is therefore tested by comparing the
-reference tick with sums formed from the message and the top row (a tick
-is above the band when the tick less the band width exceeds the reference
-tick, and a banded market buy reaches the best ask when the ask less the
-band width is at most the reference tick), so no adder follows the row.
+output register, so little logic may follow it. The snoop of section
+4.5.3 chooses among the registered copies first, and the read data enters
+its last mux. The price band is tested by comparing the reference tick
+with sums formed from the message and the top row (a tick is above the
+band when the tick less the band width exceeds the reference tick, and a
+banded market buy reaches the best ask when the ask less the band width is
+at most the reference tick), so no adder follows the row. The bitmap row
+request of c2 is made for every first op, whatever it resolves to, and its
+side is chosen from the trading state and the limit tick alone. A market
+order that the band stops before the best opposite tick ends in a
+remainder, which reads nothing, so its side does not depend on the band.
 
 The order row and next link arrive at the start of c8 from the wrapper's
 output register. Only what the writes at c9 and the outcome need is formed
