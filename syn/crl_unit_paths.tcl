@@ -82,6 +82,19 @@ puts "== from inputs"
 report_checks -path_delay max -from $other_inputs -to $ends \
   -group_path_count $count -endpoint_path_count 1 -format end
 report_checks -path_delay max -from $other_inputs -to $ends -fields {fanout} -digits 0
+
+# The instrument row of the matching core comes from a register file macro
+# of the instrument unit without an output flop, so it keeps the 40 percent
+# input delay. Its paths are listed apart, because the paths of the other
+# inputs fill the list above.
+if {$::env(CRL_UNIT_TOP) eq "crl_match"} {
+  puts "== from the instrument row"
+  report_checks -path_delay max -from [get_ports dyn_read_data_i*] -to $ends \
+    -group_path_count $count -endpoint_path_count 1 -format end
+  report_checks -path_delay max -from [get_ports dyn_read_data_i*] -to $ends -fields {fanout} \
+    -digits 0
+}
+
 puts "== to outputs"
 report_checks -path_delay max -to [all_outputs] -group_path_count $count \
   -endpoint_path_count 1 -format end
