@@ -230,7 +230,36 @@ module crl_match_pipe #(
   ctx_t ctx1;
 
   assign ctx1 = ctx_i[op_q[1].ctx];
-  assign op_c1 = snoop(op_q[1], op_q[1].kind != OpWalk);
+
+  // The instrument rows arrive late in c1, so the snoop chooses among the
+  // registered values first and the read data enters the last mux.
+  logic          write_hit1;
+  logic          last_hit1;
+  logic          use_read1;
+  crl_inst_dyn_t dyn_held1;
+  top_t          top_held1;
+
+  assign write_hit1 = dyn_write_i && op_q[10].instrument == op_q[1].instrument;
+  assign last_hit1  = snoop_last_q && snoop_last_index_q == op_q[1].instrument;
+  assign use_read1  = op_q[1].kind != OpWalk && !write_hit1 && !last_hit1;
+
+  always_comb begin
+    dyn_held1 = op_q[1].dyn;
+    top_held1 = op_q[1].top;
+    if (write_hit1) begin
+      dyn_held1 = dyn_write_data_i;
+      top_held1 = top_write_data_i;
+    end else if (op_q[1].kind != OpWalk && last_hit1) begin
+      dyn_held1 = snoop_last_dyn_q;
+      top_held1 = snoop_last_top_q;
+    end
+  end
+
+  always_comb begin
+    op_c1     = op_q[1];
+    op_c1.dyn = use_read1 ? dyn_read_data_i : dyn_held1;
+    op_c1.top = use_read1 ? top_read_data_i : top_held1;
+  end
 
   crl_match_resolve #(
       .Cfg(Cfg)
@@ -247,8 +276,22 @@ module crl_match_pipe #(
 
   assign drop_younger = drop_close && op_q[1].valid && op_q[1].ctx == op_q[5].ctx;
 
+  // Every op that may read its bitmap row at c2 requests it, whatever the
+  // resolution, so that the request does not wait for the instrument row.
+  // The link snoop likewise takes the kind before resolution, which never
+  // makes or changes a named op.
+  op_t op_links1;
+
+  assign op_links1 = snoop_links(op_q[1]);
+
   always_comb begin
-    op_d2 = snoop_links(op_resolved);
+    op_d2           = op_resolved;
+    op_d2.next_slot = op_links1.next_slot;
+    op_d2.next_hit  = op_links1.next_hit;
+    op_d2.prev_slot = op_links1.prev_slot;
+    op_d2.prev_hit  = op_links1.prev_hit;
+    op_d2.bits_read = op_q[1].kind inside {OpHead, OpFill, OpPlace, OpScan, OpSweep, OpStep,
+                                           OpCross};
     if (to_sells1) begin
       op_d2.side = SideSell;
     end
@@ -472,15 +515,13 @@ module crl_match_pipe #(
   // c8: head order data, book write data, outcome
   // ==========================================================================
 
-  ctx_t        ctx8;
-  op_t         op_exec;
-  op_t         op_d9;
-  bits_t       bitmap_wdata8;
-  op_t         account_op8;
-  logic [SlotW-1:0] account_next8;
-  logic        used_up8;
-  logic        cross_spent8;
-  logic        scan_reached8;
+  ctx_t       ctx8;
+  op_t        op_exec;
+  op_t        op_d9;
+  bits_t      bitmap_wdata8;
+  sum_terms_t terms8;
+  logic       used_up8;
+  logic       cross_spent8;
 
   assign ctx8 = ctx_i[op_q[8].ctx];
 
@@ -489,7 +530,8 @@ module crl_match_pipe #(
   ) u_exec (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .kind7_i       (op_q[7].kind),
+      .op7_i         (op_q[7]),
+      .ctx7_i        (ctx_i[op_q[7].ctx]),
       .op_i          (with_ffs(op_q[8], 8)),
       .ctx_i         (ctx8),
       .order_rdata_i (order_rdata_i),
@@ -500,11 +542,9 @@ module crl_match_pipe #(
       .update_prog_o (update_prog_o),
       .update_kind_o (update_kind_o),
       .update_done_o (update_done_o),
-      .account_op_o  (account_op8),
-      .account_next_o(account_next8),
+      .terms_o       (terms8),
       .used_up_o     (used_up8),
-      .cross_spent_o (cross_spent8),
-      .scan_reached_o(scan_reached8)
+      .cross_spent_o (cross_spent8)
   );
 
   assign op_d9 = snoop(op_exec, 1'b0);
@@ -524,13 +564,12 @@ module crl_match_pipe #(
   ) u_account (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .op8_i          (account_op8),
-      .next8_i        (account_next8),
-      .used_up8_i     (used_up8),
-      .cross_spent8_i (cross_spent8),
-      .scan_reached8_i(scan_reached8),
-      .outcome8_i     (update_prog_o),
-      .ctx9_i         (ctx9),
+      .terms8_i      (terms8),
+      .used_up8_i    (used_up8),
+      .cross_spent8_i(cross_spent8),
+      .outcome8_i    (update_prog_o),
+      .op9_i         (op_q[9]),
+      .ctx9_i        (ctx9),
       .sums_valid_o   (sums_valid_o),
       .sums_prog_o    (sums_prog_o),
       .result_valid_o (has_result9),
@@ -636,7 +675,7 @@ module crl_match_pipe #(
 
   // Fields of the wide structs that the stages here do not read
   logic unused_fields;
-  assign unused_fields = ^{pick_context_i, ctx5, row2, named_ok};
+  assign unused_fields = ^{pick_context_i, ctx5, row2, named_ok, op_links1};
 
   // ==========================================================================
   // Assertions

@@ -91,8 +91,7 @@ module crl_match_ports #(
 
   assign named_read0 = op0_i.valid && op0_i.kind inside {OpNamed, OpWalk} &&
                        32'(op0_i.slot) < Cfg.NumOrders;
-  assign reads_bitmap2 = op2_i.valid &&
-                         (op2_i.kind inside {OpFill, OpPlace, OpScan, OpSweep, OpStep, OpCross});
+  assign reads_bitmap2 = op2_i.valid && op2_i.bits_read;
   assign reads_bitmap3 = op3_i.valid && op3_i.kind inside {OpNamed, OpWalk};
   assign reads_level3 = op3_i.valid && !op3_i.find &&
                         (op3_i.kind inside {OpFill, OpPlace, OpScan, OpNamed, OpWalk, OpSweep,
@@ -340,8 +339,22 @@ module crl_match_ports #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(op0_i.valid && op0_i.kind != OpWalk && op3_i.valid && op3_i.kind == OpWalk));
 
-  a_search_select_one :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(search_low3_i && search_high3_i));
+  // The level port's tick, from the selects registered here, is the tick
+  // that the pipeline's own copy of the op carries into c4
+  logic own_level_read_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_level_read_q <= 1'b0;
+    end else begin
+      own_level_read_q <= reads_level3 && !level_we && !step_read4 && !step_read6 && !step_read9;
+    end
+  end
+
+  a_level_tick_c3 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      own_level_read_q |-> level_req_o && !level_we_o && level_tick_o == op4_i.tick &&
+                           level_row_o == {op4_i.instrument, op4_i.side});
 `endif
 
 endmodule

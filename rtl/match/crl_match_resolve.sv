@@ -48,14 +48,12 @@ module crl_match_resolve #(
 
   logic             continuous;
   logic             band_active;
-  logic [  TickW:0] band_low2;
-  logic [  TickW:0] band_high2;
-  logic             band_reject;
+  logic [TickW-1:0] band_low;
+  logic [TickW-1:0] band_high;
   logic [TickW-1:0] market_limit;
   logic [TickW-1:0] limit;
   logic             opp_valid;
   logic [TickW-1:0] opp_tick;
-  logic             crossing;
   logic             state_reject;
   logic             rests;
 
@@ -66,28 +64,86 @@ module crl_match_resolve #(
   end else begin : gen_no_band
     assign band_active = 1'b0;
   end
-  assign band_low2 = {1'b0, op_i.dyn.ref_tick} - {1'b0, ctx_i.msg.band_ticks};
-  assign band_high2 = {1'b0, op_i.dyn.ref_tick} + {1'b0, ctx_i.msg.band_ticks};
-  // Bands apply in the continuous state only, so a call book may take
-  // orders outside them
-  assign band_reject = band_active && continuous && !agg.market &&
-                       (({1'b0, ctx_i.msg.tick} > band_high2) ||
-                        (!band_low2[TickW] && ({1'b0, ctx_i.msg.tick} < band_low2)));
+
+  // The market limit only goes into a register. Its band edge is chosen by
+  // compares of the reference tick with sums of the message, made beside
+  // the edge's own sum.
+  logic [TickW:0] top_less_band;
+
+  assign band_low      = op_i.dyn.ref_tick - ctx_i.msg.band_ticks;
+  assign band_high     = op_i.dyn.ref_tick + ctx_i.msg.band_ticks;
+  assign top_less_band = {1'b0, TopTick} - {1'b0, ctx_i.msg.band_ticks};
 
   always_comb begin
     if (agg.side == SideBuy) begin
-      market_limit = (band_active && band_high2 < {1'b0, TopTick}) ? band_high2[TickW-1:0] :
+      market_limit = (band_active && !top_less_band[TickW] &&
+                      op_i.dyn.ref_tick < top_less_band[TickW-1:0]) ? band_high :
                      TopTick;
     end else begin
-      market_limit = (band_active && !band_low2[TickW]) ? band_low2[TickW-1:0] : '0;
+      market_limit = (band_active && op_i.dyn.ref_tick >= ctx_i.msg.band_ticks) ?
+                     band_low : '0;
     end
   end
 
-  assign limit = op_i.first ? (agg.market ? market_limit : ctx_i.msg.tick) : ctx_i.prog.limit_tick;
+  assign limit     = op_i.first ? (agg.market ? market_limit : ctx_i.msg.tick) : ctx_i.prog.limit_tick;
   assign opp_valid = (agg.side == SideBuy) ? op_i.top.ask_valid : op_i.top.bid_valid;
-  assign opp_tick = (agg.side == SideBuy) ? op_i.top.ask_tick : op_i.top.bid_tick;
-  assign crossing = continuous && opp_valid && crosses(agg.side, opp_tick, limit);
-  assign rests = !agg.market && !agg.immediate && !ctx_i.prog.flags[FlagStpCancel];
+  assign opp_tick  = (agg.side == SideBuy) ? op_i.top.ask_tick : op_i.top.bid_tick;
+  assign rests     = !agg.market && !agg.immediate && !ctx_i.prog.flags[FlagStpCancel];
+
+  // The instrument row arrives late in c1, so the band sums are formed from
+  // the message and the top row, and the reference tick meets them only in
+  // a compare. A tick is above ref + band when tick - band > ref, and below
+  // ref - band when tick + band < ref.
+  logic [TickW:0] tick_less_band;
+  logic [TickW:0] tick_plus_band;
+  logic [TickW:0] opp_less_band;
+  logic [TickW:0] opp_plus_band;
+  logic           above_band;
+  logic           below_band;
+  logic           market_crosses;
+  logic           limit_crosses;
+  logic           band_reject;
+  logic           crossing;
+
+  assign tick_less_band = {1'b0, ctx_i.msg.tick} - {1'b0, ctx_i.msg.band_ticks};
+  assign tick_plus_band = {1'b0, ctx_i.msg.tick} + {1'b0, ctx_i.msg.band_ticks};
+  assign opp_less_band  = {1'b0, opp_tick} - {1'b0, ctx_i.msg.band_ticks};
+  assign opp_plus_band  = {1'b0, opp_tick} + {1'b0, ctx_i.msg.band_ticks};
+  assign above_band     = !tick_less_band[TickW] && (tick_less_band[TickW-1:0] > op_i.dyn.ref_tick);
+  assign below_band     = tick_plus_band < {1'b0, op_i.dyn.ref_tick};
+
+  // Bands apply in the continuous state only, so a call book may take
+  // orders outside them
+  assign band_reject = band_active && continuous && !agg.market && (above_band || below_band);
+
+  // A banded market buy reaches the best ask when ask - band <= ref, and a
+  // sell the best bid when bid + band >= ref
+  always_comb begin
+    if (agg.side == SideBuy) begin
+      market_crosses = !band_active || opp_less_band[TickW] ||
+                       (opp_less_band[TickW-1:0] <= op_i.dyn.ref_tick);
+    end else begin
+      market_crosses = !band_active || (opp_plus_band >= {1'b0, op_i.dyn.ref_tick});
+    end
+  end
+
+  logic [TickW-1:0] head_limit;
+  logic             head_scan;
+  logic             head_opposite;
+
+  assign head_limit    = op_i.first ? ctx_i.msg.tick : ctx_i.prog.limit_tick;
+  assign limit_crosses = (op_i.first && agg.market) ? market_crosses :
+                         crosses(agg.side, opp_tick, head_limit);
+  assign crossing      = continuous && opp_valid && limit_crosses;
+  assign head_scan     = op_i.first && agg.prescan && continuous;
+
+  // The side and tick of an op from the head feed the bitmap request that
+  // is registered at c1, so they leave the band out. A market order that the
+  // band stops short of the best opposite tick ends in a remainder, which
+  // reads nothing.
+  assign head_opposite = continuous &&
+                         (agg.market || head_scan ||
+                          (opp_valid && crosses(agg.side, opp_tick, head_limit)));
 
   always_comb begin
     unique case (op_i.dyn.state)
@@ -121,8 +177,16 @@ module crl_match_resolve #(
         op_o.from_head = 1'b1;
         op_o.prog = ctx_i.prog;
         op_o.prog.limit_tick = limit;
-        op_o.prog.flags[FlagBlocked] = opp_valid && !crosses(agg.side, opp_tick, limit);
+        op_o.prog.flags[FlagBlocked] = opp_valid && !limit_crosses;
         op_o.reject_free = !agg.modify;
+        op_o.side = head_opposite ? crl_side_e'(~agg.side) : agg.side;
+        op_o.tick = head_opposite ? opp_tick : head_limit;
+        op_o.at_head = head_opposite;
+        if (head_scan) begin
+          op_o.prog.scan_sum = '0;
+          op_o.prog.filled = '0;
+          op_o.prog.flags[FlagLevelStart] = 1'b1;
+        end
         if (op_i.first && state_reject) begin
           op_o.kind   = OpReject;
           op_o.reason = RsnStateForbids;
@@ -132,23 +196,12 @@ module crl_match_resolve #(
         end else if (op_i.first && agg.post_only && crossing) begin
           op_o.kind   = OpReject;
           op_o.reason = RsnPostOnlyCross;
-        end else if (op_i.first && agg.prescan && continuous) begin
+        end else if (head_scan) begin
           op_o.kind = crossing ? OpScan : OpScanEnd;
-          op_o.side = crl_side_e'(~agg.side);
-          op_o.tick = opp_tick;
-          op_o.at_head = 1'b1;
-          op_o.prog.scan_sum = '0;
-          op_o.prog.filled = '0;
-          op_o.prog.flags[FlagLevelStart] = 1'b1;
         end else if (crossing) begin
-          op_o.kind    = OpFill;
-          op_o.side    = crl_side_e'(~agg.side);
-          op_o.tick    = opp_tick;
-          op_o.at_head = 1'b1;
+          op_o.kind = OpFill;
         end else if (rests) begin
           op_o.kind = OpPlace;
-          op_o.side = agg.side;
-          op_o.tick = limit;
         end else begin
           op_o.kind = OpRemainder;
         end
