@@ -456,8 +456,9 @@ state forbids is rejected with ``RsnStateForbids``.
 State           New order                          Cancel    Modify              Mass cancel
 ==============  =================================  ========  ==================  ===========
 Closed          rejected                           allowed   rejected            allowed
-Pre-open        rests without matching, IOC, FOK   allowed   allowed, no match   allowed
-                and market rejected
+Pre-open        rests without matching, a price    allowed   allowed, no match,  allowed
+                that would cross, IOC, FOK and               a price that would
+                market rejected                              cross rejected
 Call            rests without matching, the book   allowed   allowed, no match   allowed
                 may cross, IOC, FOK and market
                 rejected
@@ -465,9 +466,12 @@ Continuous      matches                            allowed   allowed            
 Halted          rejected                           allowed   rejected            allowed
 ==============  =================================  ========  ==================  ===========
 
-With the auction feature present, a change from call to continuous is to
-run the uncross first. The auction steps and fills are followed by the
-state change, so the book no longer crosses once the state is continuous.
+A book may cross only in call. In pre-open, a new order or a modify whose
+price reaches the best opposite price is rejected with ``RsnStateForbids``,
+and a modify rejected this way leaves the order as it was. With the auction
+feature present, every change from call to another state runs the uncross
+first. The auction steps and fills are followed by the state change, so the
+book no longer crosses once the instrument has left call.
 
 6.5 Book Rules
 --------------

@@ -90,6 +90,11 @@ module crl_match_named #(
                        crosses(row.side, opp_tick, ctx_i.msg.tick)) begin
             op_o.kind   = OpReject;
             op_o.reason = RsnPostOnlyCross;
+          end else if (op_i.dyn.state == StatePreOpen && opp_valid &&
+                       crosses(row.side, opp_tick, ctx_i.msg.tick)) begin
+            // No uncross follows pre-open, so its book must not cross
+            op_o.kind   = OpReject;
+            op_o.reason = RsnStateForbids;
           end else begin
             op_o.named = NamedMove;
           end

@@ -425,7 +425,7 @@ package crl_book_model_pkg;
         BkIndicative:       indicative(msg, results);
         BkState: begin
           crl_result_t result;
-          if (en_auction && state[msg.instrument] == StateCall && msg.state == StateContinuous) begin
+          if (en_auction && state[msg.instrument] == StateCall && msg.state != StateCall) begin
             uncross(msg, results);
           end
           state[msg.instrument] = msg.state;
@@ -490,6 +490,12 @@ package crl_book_model_pkg;
           crosses(msg.side, best_tick, limit);
       if (msg.post_only && crossing) begin
         results.push_back(reject(msg, RsnPostOnlyCross, 1'b1));
+        return;
+      end
+      // Pre-open takes no order that would cross, because no uncross follows it
+      if (st == StatePreOpen && best(msg.instrument, !msg.side, best_tick) &&
+          crosses(msg.side, best_tick, limit)) begin
+        results.push_back(reject(msg, RsnStateForbids, 1'b1));
         return;
       end
 
@@ -664,6 +670,11 @@ package crl_book_model_pkg;
             msg.instrument, !target.side, best_tick) && crosses(target.side, best_tick, msg.tick);
         if (target.post_only && crossing) begin
           results.push_back(reject(msg, RsnPostOnlyCross, 1'b0));
+          return;
+        end
+        if (state[msg.instrument] == StatePreOpen && best(msg.instrument, !target.side, best_tick) &&
+            crosses(target.side, best_tick, msg.tick)) begin
+          results.push_back(reject(msg, RsnStateForbids, 1'b0));
           return;
         end
 
