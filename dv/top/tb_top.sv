@@ -209,6 +209,7 @@ module tb_top;
   end
 
   `include "tb_top_cover.svh"
+  `include "tb_top_soak.svh"
 
   // --------------------------------------------------------------------------
   // Main
@@ -229,6 +230,7 @@ module tb_top;
     $display("tb_top: test %s seed %0d, %0d ports, %0d instruments, %0d orders", test_name, seed,
              NumPorts, Cfg.NumInstruments, Cfg.NumOrders);
     if (cover_test(test_name)) cover_run(env, test_name, seed);
+    else if (soak_test(test_name)) soak_run(env, test_name, seed);
     else env.run(test_name, seed);
     if (error_count == 0) $display("TEST PASSED");
     else $display("ERROR: %0d errors", error_count);
