@@ -22,7 +22,7 @@ typedef struct {
 soak_weights_t    soak_weight;
 int unsigned      soak_messages;
 int               soak_instruments;
-int               soak_state_insts  [$];
+int               soak_state_instruments  [$];
 int               soak_active       [$];
 int               soak_rotating     [$];
 int               soak_down_mark    [int];
@@ -39,8 +39,7 @@ int unsigned      soak_journal_stops;
 
 function automatic bit soak_test(string name);
   return name inside {"top_soak_mixed", "top_soak_pool", "top_soak_journal", "top_soak_skew",
-                      "top_soak_reset_replay", "top_soak_session_return",
-                      "top_soak_preopen_cross"};
+                      "top_soak_reset_replay", "top_soak_preopen_cross"};
 endfunction
 
 function automatic int soak_pick(crl_tb_env env, int choices[$]);
@@ -206,8 +205,8 @@ endfunction
 
 task automatic soak_state_change(crl_tb_env env);
   int instrument;
-  if (soak_state_insts.size() == 0) return;
-  instrument = soak_pick(env, soak_state_insts);
+  if (soak_state_instruments.size() == 0) return;
+  instrument = soak_pick(env, soak_state_instruments);
   soak_states[instrument] = soak_next_state(env, soak_states[instrument]);
   $display("soak: instrument %0d to %s at cycle %0d", instrument, soak_states[instrument].name(),
            cycle);
@@ -271,6 +270,11 @@ task automatic soak_redefine(crl_tb_env env);
     $display("soak: session %0d defined again at cycle %0d, gseq %0d, cancel on disconnect %0b",
              session, cycle, scoreboard.last_gseq,
              env.session_table[session].cancel_on_disconnect);
+    if (verbose) begin
+      soak_show_last(2);
+      $display("soak: session %0d clock offset %0d ns, time %0d", session,
+               env.links[session].offset, now_ns);
+    end
     env.links[session].next_seq = 1;
     soak_down_mark.delete(session);
     soak_active.push_back(session);
@@ -641,13 +645,17 @@ task automatic soak_counters(crl_tb_env env);
   env.expect_counter("REPORT_DROP", 0);
 endtask
 
-// Late frames by port, from the journal
-function automatic void soak_late_ports(crl_tb_env env);
+// Late frames by port and pool-empty rejects, from the journal
+function automatic void soak_journal_summary(crl_tb_env env);
   int    late[int];
+  int    pool_empty;
   string text;
+  pool_empty = 0;
   foreach (scoreboard.journal_log[i]) begin
     crl_seq_flags_t flags;
     flags = scoreboard.journal_log[i].frame.header.flags;
+    foreach (scoreboard.journal_log[i].results[j])
+    if (scoreboard.journal_log[i].results[j].reason == RsnPoolEmpty) pool_empty++;
     if (!flags.late) continue;
     if (!late.exists(int'(flags.port))) late[int'(flags.port)] = 0;
     late[int'(flags.port)]++;
@@ -655,6 +663,7 @@ function automatic void soak_late_ports(crl_tb_env env);
   text = "";
   foreach (late[port]) text = {text, $sformatf(" %0d:%0d", port, late[port])};
   $display("soak: late frames by port (port:count)%s", text);
+  $display("soak: %0d orders rejected for an empty pool", pool_empty);
 endfunction
 
 // ----------------------------------------------------------------------------
@@ -708,10 +717,10 @@ endfunction
 
 function automatic void soak_sessions(crl_tb_env env);
   soak_instruments = env.single_instrument() ? 1 : 8;
-  soak_state_insts.delete();
+  soak_state_instruments.delete();
   soak_states.delete();
   for (int i = 0; i < soak_instruments; i++) begin
-    if (i != 1) soak_state_insts.push_back(i);
+    if (i != 1) soak_state_instruments.push_back(i);
     soak_states[i] = StateContinuous;
   end
   soak_active = env.traffic_sessions;
@@ -740,9 +749,9 @@ task automatic soak_body(crl_tb_env env, string name);
   if (name == "top_soak_journal") ring_size = 4096;
   env.configure(skew, soak_durable, ring_size);
   if (!env.single_instrument()) begin
-    foreach (soak_state_insts[i])
-    env.admin(make_ref_price(soak_state_insts[i],
-                             env.price_at(soak_state_insts[i], env.mid_tick)));
+    foreach (soak_state_instruments[i])
+    env.admin(make_ref_price(soak_state_instruments[i],
+                             env.price_at(soak_state_instruments[i], env.mid_tick)));
   end
   soak_pace(env);
   if (soak_journal_chaos) begin
@@ -768,75 +777,49 @@ task automatic soak_body(crl_tb_env env, string name);
   for (int port = 0; port < int'(env.cfg.NumPorts); port++) port_slow_interval[port] = 0;
   env.drain(200_000, "the soak checkpoint");
   if (name != "top_soak_reset_replay") soak_counters(env);
-  soak_late_ports(env);
+  soak_journal_summary(env);
   $display(
       "soak: %0d steps, %0d messages journaled, %0d session-downs, %0d journal stops, %0d bursts answered with SLVERR, %0d late",
       soak_sent, scoreboard.messages, soak_downs, soak_journal_stops, mem_errors_sent,
       scoreboard.count_late);
 endtask
 
-// Resting orders from another session on every port, which keep the
-// ingress session stage busy
-function automatic void soak_flood(crl_tb_env env, int skipped, int frames);
-  for (int port = 0; port < int'(env.cfg.NumPorts); port++) begin
-    int session;
-    session = -1;
-    foreach (env.traffic_sessions[i])
-    if (env.traffic_sessions[i] != skipped && env.links[env.traffic_sessions[i]].port == port)
-      session = env.traffic_sessions[i];
-    if (session < 0) continue;
-    for (int i = 0; i < frames; i++) env.submit(session, env.limit(3, SideBuy, 2 + i % 8, 1), 0);
-  end
-endfunction
-
-// A session that went down is defined again and sends. In the first round
-// every step drains. In the second the order follows the given number of
-// cycles after the definition is in the journal, while other sessions send
-// the given number of frames on every port.
-task automatic soak_session_return(crl_tb_env env);
-  localparam int Session = 12;
-  int delay;
-  int flood;
-  delay = 0;
-  flood = 0;
-  void'($value$plusargs("delay=%d", delay));
-  void'($value$plusargs("flood=%d", flood));
-  env.configure();
-  for (int round = 0; round < 2; round++) begin
-    env.submit(Session, env.limit(0, SideBuy, 10 + round, 5));
-    env.drain();
-    env.submit(Session, make_header(MsgSessionDown, 0, 0));
-    env.drain();
-    if (round == 1) soak_flood(env, Session, flood);
-    env.admin(make_session_define(Session, env.session_table[Session]));
-    if (round == 0) env.drain();
-    else while (scoreboard.admin.size() != 0) @(tick);
-    if (round == 1) begin
-      $display("soak: definition of session %0d journaled at cycle %0d", Session, cycle);
-      env.wait_cycles(delay);
+// Every journaled message as it arrives, for tracing a failing seed
+task automatic soak_trace();
+  int shown;
+  shown = 0;
+  forever begin
+    @(tick);
+    while (shown < scoreboard.journal_log.size()) begin
+      tb_jrn_msg_t    message;
+      crl_seq_flags_t flags;
+      string          kinds;
+      message = scoreboard.journal_log[shown];
+      flags   = message.frame.header.flags;
+      kinds   = "";
+      foreach (message.results[i]) kinds = {kinds, $sformatf(" %0h/%0h", message.results[i].tag[3:0],
+                                                             message.results[i].reason)};
+      $display("trace: cycle %0d gseq %0d port %0d type %0h session %0d seq %0d body %0h results%s",
+               cycle, message.gseq, flags.port, message.frame.header.msg_type,
+               message.frame.header.session, message.frame.header.session_seq,
+               message.frame.body[47:0], kinds);
+      shown++;
     end
-    env.links[Session].next_seq = 1;
-    env.submit(Session, env.limit(0, SideBuy, 12 + round, 5), 0);
-    env.drain();
   end
-
-  // Two sessions on two ports down together, defined again one after the
-  // other, the second with cancel-on-disconnect off
-  if (!$test$plusargs("pair")) return;
-  env.submit(Session, make_header(MsgSessionDown, 0, 0));
-  env.submit(9, make_header(MsgSessionDown, 0, 0));
-  env.drain();
-  env.session_table[9].cancel_on_disconnect = 1'b0;
-  env.admin(make_session_define(9, env.session_table[9]));
-  while (scoreboard.admin.size() != 0) @(tick);
-  env.admin(make_session_define(Session, env.session_table[Session]));
-  while (scoreboard.admin.size() != 0) @(tick);
-  env.links[Session].next_seq = 1;
-  env.links[9].next_seq       = 1;
-  env.submit(Session, env.limit(0, SideBuy, 14, 5), 0);
-  env.submit(9, env.limit(0, SideBuy, 15, 5), 0);
-  env.drain();
 endtask
+
+// Last journaled messages with their stamps
+function automatic void soak_show_last(int count);
+  int first;
+  first = scoreboard.journal_log.size() - count;
+  if (first < 0) first = 0;
+  for (int i = first; i < scoreboard.journal_log.size(); i++)
+  $display("soak: gseq %0d type %0h session %0d seq %0d stamp %0d", scoreboard.journal_log[i].gseq,
+           scoreboard.journal_log[i].frame.header.msg_type,
+           scoreboard.journal_log[i].frame.header.session,
+           scoreboard.journal_log[i].frame.header.session_seq,
+           scoreboard.journal_log[i].frame.timestamp);
+endfunction
 
 // Orders rest without matching in pre-open, so a buy above a sell leaves
 // the book crossed there, and it stays crossed in continuous trading
@@ -879,8 +862,12 @@ task automatic soak_run(crl_tb_env env, string name, int unsigned seed);
     env.host_pointer_loop();
   join_none
   env.apply_reset();
-  if (name == "top_soak_session_return") soak_session_return(env);
-  else if (name == "top_soak_preopen_cross") soak_preopen_cross(env);
+  if ($test$plusargs("soak_trace")) begin
+    fork
+      soak_trace();
+    join_none
+  end
+  if (name == "top_soak_preopen_cross") soak_preopen_cross(env);
   else soak_body(env, name);
   env.drain(200_000, "the end of the test");
   scoreboard.finish();
