@@ -495,6 +495,11 @@ endfunction
 // of messages that never reached the journal. Sessions that lose reports
 // leave the conservation check.
 function automatic void soak_forget_in_flight();
+  $display(
+      "soak: lost at the reset: %0d accepted frames, %0d mailbox frames, %0d reports and %0d feed events owed, %0d reports and %0d feed events past the journal",
+      scoreboard.sequenced.size(), scoreboard.admin.size(), scoreboard.expected_reports.size(),
+      scoreboard.expected_feed.size(), scoreboard.observed_reports.size(),
+      scoreboard.observed_feed.size());
   foreach (scoreboard.expected_reports[i])
   scoreboard.ledger_gap[int'(scoreboard.expected_reports[i].report.session)] = 1'b1;
   foreach (scoreboard.observed_reports[i])
@@ -602,6 +607,8 @@ task automatic soak_reset_and_replay(crl_tb_env env);
   if (messages != 0 && last_gseq != scoreboard.last_gseq)
     tb_error($sformatf("soak: ring walk ends at gseq %0d, scoreboard at %0d", last_gseq,
                        scoreboard.last_gseq));
+  $display("soak: ring parsed to %0h with %0d further units held, last whole message ends at %0h",
+           scoreboard.ring.position, scoreboard.ring.ring_units.size(), end_offset);
   soak_rewind_ring(end_offset, scoreboard.last_gseq);
   $display("soak: reset at cycle %0d, replaying %0d messages to ring offset %0h", cycle, messages,
            end_offset);
@@ -677,8 +684,9 @@ function automatic void soak_profile(crl_tb_env env, string name);
   soak_durable       = 1'b0;
   case (name)
     "top_soak_pool": begin
-      soak_weight.mass = 25;
-      soak_weight.pool = 550;
+      soak_weight.mass = 6;
+      soak_weight.down = 1;
+      soak_weight.pool = 700;
     end
     "top_soak_journal": begin
       soak_journal_chaos = 1'b1;
