@@ -684,9 +684,10 @@ function automatic void soak_profile(crl_tb_env env, string name);
   soak_durable       = 1'b0;
   case (name)
     "top_soak_pool": begin
-      soak_weight.mass = 6;
-      soak_weight.down = 1;
-      soak_weight.pool = 700;
+      soak_weight.mass       = 4;
+      soak_weight.admin_mass = 1;
+      soak_weight.down       = 1;
+      soak_weight.pool       = 900;
     end
     "top_soak_journal": begin
       soak_journal_chaos = 1'b1;
