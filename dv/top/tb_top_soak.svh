@@ -36,6 +36,7 @@ bit               soak_stop;
 int unsigned      soak_sent;
 int unsigned      soak_downs;
 int unsigned      soak_journal_stops;
+int               soak_define_wait;
 
 function automatic bit soak_test(string name);
   return name inside {"top_soak_mixed", "top_soak_pool", "top_soak_journal", "top_soak_skew",
@@ -267,6 +268,7 @@ task automatic soak_redefine(crl_tb_env env);
     env.admin(make_session_define(session, env.session_table[session]));
     while (scoreboard.admin.size() != 0 && !soak_stop) @(tick);
     if (soak_stop) return;
+    env.wait_cycles(soak_define_wait);
     $display("soak: session %0d defined again at cycle %0d, gseq %0d, cancel on disconnect %0b",
              session, cycle, scoreboard.last_gseq,
              env.session_table[session].cancel_on_disconnect);
@@ -702,6 +704,8 @@ function automatic void soak_profile(crl_tb_env env, string name);
   void'($value$plusargs("soak_mass=%d", soak_weight.mass));
   void'($value$plusargs("soak_state=%d", soak_weight.state));
   void'($value$plusargs("soak_down=%d", soak_weight.down));
+  soak_define_wait = 0;
+  void'($value$plusargs("soak_define_wait=%d", soak_define_wait));
 endfunction
 
 // Late frames on every port. Session clocks run up to twice the skew window
