@@ -532,6 +532,16 @@ class crl_tb_model;
         book_reject(slot, RsnStateForbids);
         return;
       end
+      // A book may cross in call only
+      if (state == StatePreOpen) begin
+        opposite_best = best_tick(instrument, !orders[slot].side);
+        if (opposite_best >= 0 &&
+            ((orders[slot].side == SideBuy && opposite_best <= orders[slot].tick) ||
+             (orders[slot].side == SideSell && opposite_best >= orders[slot].tick))) begin
+          book_reject(slot, RsnStateForbids);
+          return;
+        end
+      end
     end
     if (state != StateContinuous) begin
       place(slot, quantity, is_modify);
@@ -807,6 +817,13 @@ class crl_tb_model;
            (orders[slot].side == SideSell && opposite_best >= tick)))
         reason = RsnPostOnlyCross;
     end
+    if (reason == RsnNone && state == StatePreOpen) begin
+      opposite_best = best_tick(instrument, !orders[slot].side);
+      if (opposite_best >= 0 &&
+          ((orders[slot].side == SideBuy && opposite_best <= tick) ||
+           (orders[slot].side == SideSell && opposite_best >= tick)))
+        reason = RsnStateForbids;
+    end
     if (reason != RsnNone) begin
       reject(reason, body.order_id);
       return;
@@ -999,7 +1016,7 @@ class crl_tb_model;
       reject(RsnUnsupported);
       return;
     end
-    if (cfg.EnAuction && inst_state[instrument] == StateCall && state == StateContinuous)
+    if (cfg.EnAuction && inst_state[instrument] == StateCall && state != StateCall)
       uncross(instrument);
     inst_state[instrument] = state;
     result                 = blank(ResState, instrument);

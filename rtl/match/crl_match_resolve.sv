@@ -137,6 +137,12 @@ module crl_match_resolve #(
   assign crossing      = continuous && opp_valid && limit_crosses;
   assign head_scan     = op_i.first && agg.prescan && continuous;
 
+  // No uncross follows pre-open, so its book must not cross
+  logic pre_open_cross;
+
+  assign pre_open_cross = op_i.dyn.state == StatePreOpen && opp_valid &&
+                          crosses(agg.side, opp_tick, head_limit);
+
   // The side and tick of an op from the head feed the bitmap request that
   // is registered at c1, so they leave the band out. A market order that the
   // band stops short of the best opposite tick ends in a remainder, which
@@ -153,13 +159,14 @@ module crl_match_resolve #(
     endcase
   end
 
-  // An uncross or indicative request in call, until the uncross is done
+  // An indicative request in call, or any change out of call, which must
+  // uncross first because a book may cross in call only
   logic auction_call;
 
   if (Cfg.EnAuction) begin : gen_auction
     assign auction_call = !ctx_i.prog.flags[FlagUncrossed] && op_i.dyn.state == StateCall &&
                           (ctx_i.msg.kind == BkIndicative ||
-                           (ctx_i.msg.kind == BkState && ctx_i.msg.state == StateContinuous));
+                           (ctx_i.msg.kind == BkState && ctx_i.msg.state != StateCall));
   end else begin : gen_no_auction
     assign auction_call = 1'b0;
   end
@@ -196,6 +203,9 @@ module crl_match_resolve #(
         end else if (op_i.first && agg.post_only && crossing) begin
           op_o.kind   = OpReject;
           op_o.reason = RsnPostOnlyCross;
+        end else if (op_i.first && pre_open_cross) begin
+          op_o.kind   = OpReject;
+          op_o.reason = RsnStateForbids;
         end else if (head_scan) begin
           op_o.kind = crossing ? OpScan : OpScanEnd;
         end else if (crossing) begin

@@ -2652,6 +2652,7 @@ module tb_crl_book #(
 `include "dv/unit/book/tb_crl_book_session.svh"
 `include "dv/unit/book/tb_crl_book_sched.svh"
 `include "dv/unit/book/tb_crl_book_core.svh"
+`include "dv/unit/book/tb_crl_book_state.svh"
 
   // Sweeps whose every fill takes the remaining quantity that the fill before
   // it left in the context, with the next fill issued 4, 8 or 12 cycles later
@@ -2917,6 +2918,7 @@ module tb_crl_book #(
       "core_follow":   test_core_slack_follow(messages);
       "core_stp":      test_core_stp_sweep();
       "core_band":     test_core_band();
+      "state_cross":   test_state_cross();
       default:         $fatal(1, "unknown test %s", test_name);
     endcase
     wait_idle();
