@@ -154,6 +154,7 @@ module crl_engine #(
   logic        pool_retire_valid;
   logic        pool_retire_ready;
   logic        retire_fire;
+  logic        retire_stall;
 
   // Journal status
   logic [31:0] write_ptr;
@@ -258,6 +259,7 @@ module crl_engine #(
   );
 
   assign retire_fire = retire_valid & retire_ready;
+  assign retire_stall = retire_valid & ~retire_ready;
 
   assign events = ingress_events | sequencer_events | risk_events |
                   match_events | journal_events | report_events;
@@ -289,7 +291,8 @@ module crl_engine #(
     .cod_ready_o   (cod_ready),
     .cod_session_i (cod_session),
     .port_idle_o   (port_idle),
-    .retire_valid_i(retire_fire),
+    .retire_valid_i(retire_valid),
+    .retire_stall_i(retire_stall),
     .retire_i      (retire),
     .events_o      (ingress_events)
   );

@@ -37,8 +37,10 @@ module crl_ingress #(
     input  logic [crl_pkg::SessionW-1:0] cod_session_i,
     output logic [     Cfg.NumPorts-1:0] port_idle_o,
 
-    // Retire stream
+    // Retire stream, observed only. An unconnected stall input reads as low,
+    // which takes every valid cycle as a new beat.
     input logic                 retire_valid_i,
+    input logic                 retire_stall_i = 1'b0,
     /* verilator lint_off UNUSEDSIGNAL */  // the input record and result kind are enough
     input crl_pkg::crl_retire_t retire_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -137,7 +139,22 @@ module crl_ingress #(
                            retire_i.frame.header.msg_type == MsgMassCancel &&
                            retire_i.frame.header.session_seq == '0) &&
                           32'(retire_i.frame.header.session) < Cfg.NumSessions;
-  assign retire_push = retire_valid_i & retire_i.first &
+
+  // A beat is taken in the first cycle it is offered, not when the formatter
+  // and the pool accept it. Its journal copy is pushed as it is loaded, so a
+  // definition can be committed to the ring while retire is stalled, and a
+  // frame sent after that commit must already meet the new row.
+  logic retire_offered_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_offered_q <= 1'b0;
+    end else begin
+      retire_offered_q <= retire_stall_i;
+    end
+  end
+
+  assign retire_push = retire_valid_i & ~retire_offered_q & retire_i.first &
                        (retire_is_define | retire_is_replay | retire_is_down);
 
   always_comb begin
