@@ -210,6 +210,7 @@ module tb_top;
 
   `include "tb_top_cover.svh"
   `include "tb_top_soak.svh"
+  `include "tb_top_sess.svh"
 
   // --------------------------------------------------------------------------
   // Main
@@ -231,6 +232,7 @@ module tb_top;
              NumPorts, Cfg.NumInstruments, Cfg.NumOrders);
     if (cover_test(test_name)) cover_run(env, test_name, seed);
     else if (soak_test(test_name)) soak_run(env, test_name, seed);
+    else if (sess_test(test_name)) sess_run(env, test_name, seed);
     else env.run(test_name, seed);
     if (error_count == 0) $display("TEST PASSED");
     else $display("ERROR: %0d errors", error_count);
