@@ -347,8 +347,14 @@ the ``ingress_reject`` and the ``ingress_throttled`` counters.
 
 Check 4 compares with ``time_i`` as it was two cycles earlier, so a frame
 within about 4 ns of the bound can be taken either way. The token bucket's
-refill time starts at the session definition's retire time, rounded down to
-a multiple of 1,024 ns.
+refill time starts when ingress applies the session definition, rounded
+down to a multiple of 1,024 ns.
+
+Ingress applies a session definition in the cycle its retire beat is first
+offered, which is no later than the cycle its journal record is loaded, so
+a frame that reaches ingress after the record is committed to the ring
+meets the new definition. A frame checked earlier can meet the previous
+one.
 
 A session-down frame disables the session, so its later frames are rejected
 with ``RsnSessionDisabled``. It also places one sequenced message of the

@@ -40,7 +40,7 @@ module crl_ingress #(
     // Retire stream, observed only. An unconnected stall input reads as low,
     // which takes every valid cycle as a new beat.
     input logic                 retire_valid_i,
-    input logic                 retire_stall_i = 1'b0,
+    input logic                 retire_stall_i,
     /* verilator lint_off UNUSEDSIGNAL */  // the input record and result kind are enough
     input crl_pkg::crl_retire_t retire_i,
     /* verilator lint_on UNUSEDSIGNAL */

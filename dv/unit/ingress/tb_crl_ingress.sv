@@ -90,6 +90,7 @@ module tb_crl_ingress #(
       .cod_session_i (cod_session),
       .port_idle_o   (port_idle),
       .retire_valid_i(retire_valid),
+      .retire_stall_i(1'b0),
       .retire_i      (retire),
       .events_o      (events)
   );
