@@ -205,12 +205,25 @@ module crl_match_walk #(
   a_one_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(head_read_o && next_read_o));
 
+  // The order pool counts the walker's phase from the head read and gives
+  // its own passes the cycles between. Reads and returns are checked against
+  // that count, not against read_cycle_q, which gates the reads.
+  logic pool_phase_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pool_phase_q <= 1'b0;
+    end else begin
+      pool_phase_q <= head_read_o ? 1'b0 : !pool_phase_q;
+    end
+  end
+
   a_read_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      head_read_o || next_read_o |-> read_cycle_q && !read_age_q[0]);
+      next_read_o |-> pool_phase_q && state_q inside {WalkHead, WalkNext});
 
   a_arrive_in_read_cycle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) arrive |-> read_cycle_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) arrive |-> pool_phase_q);
 `endif
 
 endmodule

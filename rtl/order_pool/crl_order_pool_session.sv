@@ -632,6 +632,31 @@ module crl_order_pool_session #(
       head_read_i |-> !p0_q.valid && !p1_q.valid && !p2_q.valid && count_q == '0 &&
                       !contra_hold_q.valid && !probe_return_q);
 
+  // The walker reads ahead of every pass of its walk, and older passes have
+  // written before its head read, so no walker read may meet a next write of
+  // a pass that was already in flight when the walker read.
+  logic  [1:0] walker_read_q;
+  slot_t [1:0] walker_read_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walker_read_q      <= '0;
+      walker_read_slot_q <= '0;
+    end else begin
+      walker_read_q      <= {walker_read_q[0], next_read_i};
+      walker_read_slot_q <= {walker_read_slot_q[0], slot_t'(next_index_i)};
+    end
+  end
+
+  a_walker_read_not_rewritten :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      next_we |-> !(walker_read_q[0] && walker_read_slot_q[0] == next_waddr) &&
+                  !(walker_read_q[1] && walker_read_slot_q[1] == next_waddr));
+
+  a_walker_read_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      next_read_i |-> walk_active_q && walker_cycle_q);
+
   a_no_walk_read_during_init :
   assert property (@(posedge clk_i) disable iff (!rst_ni) walk_i |-> !(head_read_i || next_read_i));
 
