@@ -2906,6 +2906,7 @@ module tb_crl_book #(
       "session_pairs": test_session_cancel_pairs(messages);
       "session_backlog": test_session_walk_backlog(messages);
       "session_place_cancel": test_session_place_cancel(messages);
+      "session_next":  test_session_next_bypass(messages);
       "progress_sweep": test_progress_sweep(messages);
       "walk_row":      test_walk_row(messages);
       "follow_tick":   test_follow_tick(messages);

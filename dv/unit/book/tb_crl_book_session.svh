@@ -441,3 +441,45 @@
     expect_more("place and cancel: linked bypass", linked_before, linked_hits);
     $display("session bypass hits: %s", show_hits());
   endtask
+
+  // --------------------------------------------------------------------------
+  // Next-link bypass from consecutive fills
+  // --------------------------------------------------------------------------
+
+  // X1 and then X2 rest on one session's list with X2 at the better ask, so
+  // one buy fills X2 and then X1. The two fill beats reach the pool in
+  // consecutive cycles and their passes run against list order: the pass of
+  // X1 reads the next link of X1 that the pass of X2 is about to write.
+  // Rounds vary the quantities and put an order ahead of X1 or behind X2.
+  task automatic test_session_next_bypass(int unsigned rounds);
+    session_setup();
+    for (int unsigned round = 0; round < rounds; round++) begin
+      bit          with_head;
+      bit          with_tail;
+      int unsigned first_quantity;
+      int unsigned second_quantity;
+      int unsigned next_before;
+      with_head       = round % 2;
+      with_tail       = (round / 2) % 2;
+      first_quantity  = 1 + round % 3;
+      second_quantity = 1 + (round / 4) % 3;
+      if (with_head) release_message(new_order(1, ListSession, SideBuy, MidTick - 4, 2));
+      release_message(new_order(0, ListSession, SideSell, MidTick + 2, first_quantity));
+      release_message(new_order(0, ListSession, SideSell, MidTick + 1, second_quantity));
+      if (with_tail) release_message(new_order(1, ListSession, SideSell, MidTick + 3, 2));
+      wait_idle();
+
+      next_before = next_hits;
+      release_held(new_order(0, 0, SideBuy, MidTick + 2, first_quantity + second_quantity));
+      check_session_lists("next bypass");
+      expect_more($sformatf("next bypass, round %0d: next link from the pass ahead", round),
+                  next_before, next_hits);
+
+      release_message(mass_msg(ListSession));
+      wait_idle();
+      check_session_lists("next bypass, after the walk");
+      sweep_clean(0);
+      sweep_clean(1);
+    end
+    $display("session bypass hits: %s", show_hits());
+  endtask
