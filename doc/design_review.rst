@@ -661,33 +661,42 @@ rows B1 to B6.
        the context register. ``syn/run unit match`` reports -96 ps register
        to register on this path.
      - medium
-     - Keep the pre-scan slacks per context, formed at c9, so that c8 adds
-       only the visible and hidden quantity. Not built.
-     - ``syn/run unit match``
-     - open
+     - A c7 stage reads the progress, forms the pre-scan slack and the
+       level-end and level-reached flags, and registers them, so the c8
+       test is one carry-save row against the order row. The slack is not
+       kept in the context, because a parked context would lose it.
+     - book_core_fok_levels, book_core_slack_follow, book_fok_*, top_fok_*,
+       ``syn/run unit match``
+     - fixed (+172.4 ps register to register in one run)
    * - B3
      - The assertion ``a_search_select_one`` of the core's ports cannot
        fail, because both select flags come from one signal.
      - minor
-     - Compare the level tick driven at c3 with the pipeline's own tick.
-       Not built.
-     - none
-     - open
+     - ``a_level_tick_c3`` compares the level port's c3 row and tick with
+       the pipeline's own copy. A local swap of the two search indices
+       made it fire in book_follow_tick_large.
+     - book_follow_tick_large and every book test
+     - fixed
    * - B4
      - The plan's assertion that no walker read of a next link meets a list
        pass writing that link in the next cycle is missing, so the barrier
        argument that the walker needs no bypass is not checked.
      - medium
-     - Add the assertion in ``crl_order_pool_session``. Not built.
-     - none
-     - open
+     - ``a_walker_read_not_rewritten`` compares recent walker reads of a
+       next link with every next-link write of a list pass that was running
+       at the read. Holding unlink passes back by a plusarg in a local copy
+       made it fire in book_session_walk_unlinked.
+     - every book session test
+     - fixed
    * - B5
      - The walker's two new assertions hold by construction, because both
        reads are gated by the flag they test.
      - minor
-     - Compare the walker's phase with the pool's walker phase. Not built.
-     - none
-     - open
+     - ``a_walker_read_phase`` in the pool checks every walker read
+       against the pool's own walker phase register. Removing the phase
+       turn at the head read in a local copy made it fire.
+     - every book session test
+     - fixed
    * - B6
      - A retire beat with no pool task waits one cycle behind a fill beat
        whose probe is in flight, although the plan takes such beats at
@@ -697,3 +706,124 @@ rows B1 to B6.
        lost.
      - top_review_p1 (4.00 at three builds)
      - covered, passes
+
+6 Second Timing Pass and Soak Findings
+======================================
+
+The c8 and c9 stages, the slot choice and a registered set of session-list
+ports were planned again for the clock, and each plan was read by a
+reviewer who had only the requirements, the plans and the RTL, with cycles
+worked by hand. Rows K1 to K3 are the findings on the core stages, S1 and
+S2 on the slot choice, and L1 to L3 on the session-list ports. The
+session-list port change was built on its own but is not part of this
+release, because the order pool met the clock at full size without it and
+the change cost op slots beside scans. Rows V1 and V2 were found by the
+top-level soak tests, and D1 by reading the account stage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 36 8 31 14 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - K1
+     - The plan wrote the c9 sums as the context's progress with the sum
+       fields replaced. At the side switch of an uncross the c8 outcome
+       resets the volume for the sell side, and c9 would write it back, so
+       one bid of 100 at 101 against asks of 60 at 99 and 40 at 100 filled
+       the bid with no contra fill.
+     - serious
+     - ``crl_match_sums`` keeps the per-kind choice of fields and the
+       side-switch exception, read from the context. ``a_outcome_held``
+       checks the other fields.
+     - book_auction_uncross, book_auction_random, top_auction_uncross
+     - covered, passes
+   * - K2
+     - The market band compares of the plan wrapped near the ladder ends
+       (band 20, reference 10, best ask 5).
+     - medium
+     - Both compares are formed in TickW + 1 bits with a borrow bit.
+     - book_core_band, book_core_band_large
+     - covered, passes
+   * - K3
+     - The planned check that the c7 copy of the progress equals the c8
+       context read fired on a modify to a price that does not cross.
+     - minor
+     - ``a_prog_held`` leaves out ops whose progress comes from the op.
+     - book_modify, book_core_slack_follow
+     - covered, passes
+   * - S1
+     - The early speculative condition took the next-state kinds of c3 and
+       c7, which put the named-order check on its path.
+     - minor
+     - It takes the kinds at c2 and c6, and assertions check that the set
+       membership is the same one stage later.
+     - book_sched_cases, book_random_8inst
+     - covered, passes
+   * - S2
+     - The plan's reason for registering the other c3 outputs of a scan
+       step was wrong for the evaluate flag, which the c10 step update
+       writes.
+     - minor
+     - None. Those outputs were not registered.
+     - none (plan text)
+     - closed
+   * - L1
+     - A slot returned without ever being linked took its successor and
+       prev-link request from stale next-link data, so a short FOK could
+       write the prev link of a live order.
+     - serious
+     - Those terms apply to linked unlinks only, and every bypass compare
+       includes the writer's enable.
+     - none, because the change is not in this release
+     - fixed on its branch, not built here
+   * - L2
+     - A linked aggressor found at a probe's c2 was counted nowhere in that
+       cycle, so a beat could be taken one cycle early.
+     - medium
+     - The reserve count includes a probe at c2.
+     - none, because the change is not in this release
+     - fixed on its branch, not built here
+   * - L3
+     - With writes at c3 a probe beat holds the pool for 4 cycles and a
+       pair of passes for 5.
+     - minor
+     - None. It is inherent to c3 writes on single-port arrays.
+     - none, because the change is not in this release
+     - accepted on its branch, not built here
+   * - V1
+     - Orders rested without matching in pre-open, so a sell at 32 and a
+       buy at 33 left the book crossed, and it stayed crossed after the
+       change to continuous, against the rule that a book crosses only in
+       call.
+     - serious
+     - Pre-open rejects a new order or modify whose price reaches the best
+       opposite price with ``RsnStateForbids``, and every change out of
+       call runs the uncross first (Corella-ME Interface, section 6.4).
+     - top_soak_preopen_cross, book_state_cross, book_state_cross_lean
+     - covered, passes
+   * - V2
+     - Ingress applied a session definition when its retire beat was
+       accepted. While the formatter or the pool stalled retire, the
+       definition was already in the journal, and a frame sent after the
+       commit was rejected as disabled.
+     - medium
+     - Ingress takes the beat in the first cycle it is offered, and a stall
+       flag keeps a held beat from being applied twice (Corella-ME
+       Interface, section 6.1).
+     - top_session_redefine_stalled, top_soak_mixed
+     - covered, passes
+   * - D1
+     - The account stage instanced the book write datapath a second time
+       with its book outputs unused, and rewrote the whole progress field
+       at c9 from copies of the c8 values.
+     - minor
+     - ``crl_match_sums`` forms the sums and record quantities once from a
+       small term bundle. The scheduler still writes the whole progress
+       field, with the sum fields replaced.
+     - every book and top-level test
+     - fixed
