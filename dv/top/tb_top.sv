@@ -211,6 +211,8 @@ module tb_top;
   `include "tb_top_cover.svh"
   `include "tb_top_soak.svh"
   `include "tb_top_sess.svh"
+  `include "tb_top_probe_book.svh"
+  `include "tb_top_probe_link.svh"
 
   // --------------------------------------------------------------------------
   // Main
@@ -233,6 +235,8 @@ module tb_top;
     if (cover_test(test_name)) cover_run(env, test_name, seed);
     else if (soak_test(test_name)) soak_run(env, test_name, seed);
     else if (sess_test(test_name)) sess_run(env, test_name, seed);
+    else if (probe_book_test(test_name)) probe_book_run(env, test_name, seed);
+    else if (probe_link_test(test_name)) probe_link_run(env, test_name, seed);
     else env.run(test_name, seed);
     if (error_count == 0) $display("TEST PASSED");
     else $display("ERROR: %0d errors", error_count);
