@@ -1054,13 +1054,20 @@ i    Counter                 Counts
 5    ``late_frame``          entries raised to the watermark
 6    ``release_msg``         messages released
 7    ``front_reject``        messages rejected in the front pipeline
-8    ``fill``                fills
+8    ``fill``                fill records, continuous and auction
 9    ``retire_msg``          messages retired
 10   ``report_drop``         reports discarded for a failed port
 11   ``feed_event``          feed events sent
 12   ``journal_retry``       journal bursts retried
 13   ``replay_mismatch``     replayed results that differ from the journal
 ===  ======================  ===============================================
+
+The ``fill`` counter is incremented once for every ``ResFill`` and every
+``ResAuctionFill`` record (section 7.3), so every fill of a sweep and every
+resting order filled in an uncross is counted. A continuous fill is one
+record that covers the aggressor and the resting order. An uncross executes
+the buy side and the sell side as separate sweeps, so every order it fills
+has its own record. Self-trade cancels and reductions are not fills.
 
 The ingress rejects are also counted by reason, summed over the ports. The
 counter of reason code r (``RsnMalformed`` 01 to ``RsnFutureTimestamp`` 08)

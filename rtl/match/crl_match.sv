@@ -526,7 +526,7 @@ module crl_match #(
 
   always_comb begin
     events_o      = '0;
-    events_o.fill = result_valid_o && (result_o.result.kind == ResFill);
+    events_o.fill = result_valid_o && (result_o.result.kind inside {ResFill, ResAuctionFill});
   end
 
   // ==========================================================================
