@@ -628,8 +628,8 @@ endtask
 // Checks at the end
 // ----------------------------------------------------------------------------
 
-// The fill counter is compared with continuous fills, as the counter test
-// does. Auction fills are printed beside it.
+// The fill counter takes continuous and auction fills alike, as the model
+// counts them
 task automatic soak_counters(crl_tb_env env);
   longint unsigned accepted;
   longint unsigned fills;
@@ -642,13 +642,14 @@ task automatic soak_counters(crl_tb_env env);
     fills += env.count_records(scoreboard.journal_log[i], ResFill);
     auction_fills += env.count_records(scoreboard.journal_log[i], ResAuctionFill);
   end
-  $display("soak: %0d continuous and %0d auction fills journaled", fills, auction_fills);
+  $display("soak: %0d continuous and %0d auction fills journaled, %0d fills in the model", fills,
+           auction_fills, scoreboard.count_fill);
   env.expect_counter("INGRESS_ACCEPT", accepted);
   env.expect_counter("LATE_FRAME", scoreboard.count_late);
   env.expect_counter("RELEASE_MSG", scoreboard.messages);
   env.expect_counter("RETIRE_MSG", scoreboard.messages);
   env.expect_counter("FRONT_REJECT", scoreboard.count_front_reject);
-  env.expect_counter("FILL", fills);
+  env.expect_counter("FILL", scoreboard.count_fill);
   env.expect_counter("FEED_EVENT", scoreboard.feed_log.size());
   env.expect_counter("JOURNAL_RETRY", mem_errors_sent);
   env.expect_counter("REPORT_DROP", 0);
