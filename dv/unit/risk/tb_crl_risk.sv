@@ -517,18 +517,20 @@ module tb_crl_risk #(
     send(frame_of(MsgTradingState, 0, body));
   endfunction
 
-  // Instruments 0 to 4 get different grids, 5 stays undefined
+  // Instruments 0 to 4 get different grids, 5 stays undefined. The sessions
+  // come first, so the first barrier after reset is one that starts no
+  // divider and must not wait for one.
   function automatic void setup();
+    define_session(0, 8'h0F, 0, 48'hFFFF_FFFF_FFFF);
+    define_session(1, 8'h01, 7, 48'd100_000);
+    define_session(2, 8'h0B, 9, 48'd5_000_000);
+    define_session(3, 8'h07, 0, 48'd0);
     define_instrument(0, 1, 0, 1, 1, 10, 60000);
     define_instrument(1, 1, -1000, 5, 10, 20, 50);
     define_instrument(2, 1, 100000, 25, 100, 0, 1000);
     define_instrument(3, 1, 7, 3, 7, 3000, 9);
     define_instrument(4, 1, -2147483000, 65535, 3, 5, 65535);
     define_instrument(6, 0, 0, 0, 0, 0, 0);
-    define_session(0, 8'h0F, 0, 48'hFFFF_FFFF_FFFF);
-    define_session(1, 8'h01, 7, 48'd100_000);
-    define_session(2, 8'h0B, 9, 48'd5_000_000);
-    define_session(3, 8'h07, 0, 48'd0);
   endfunction
 
   function automatic logic [31:0] random_price(int instrument);
@@ -732,6 +734,50 @@ module tb_crl_risk #(
     alloc_id <= (alloc_ids.size() != 0) ? OrderIdW'(alloc_ids[0]) : '0;
     rob_head <= RobW'((retired < int'(expected.size())) ? int'(expected[retired].msg.rob_index) :
                       next_rob_index);
+  end
+
+  // --------------------------------------------------------------------------
+  // Config barrier hold
+  // --------------------------------------------------------------------------
+
+  // A config barrier holds the next release until it has retired, and an
+  // instrument definition also until both reciprocals are written, one
+  // divider step per quotient bit. A release held past these bounds means
+  // that the front has stopped, so the run ends there.
+  localparam int unsigned HoldCycles = 4;
+  localparam int unsigned DivideCycles = 32;
+
+  bit              holding = 1'b0;
+  bit              hold_retired = 1'b0;
+  bit              hold_divides = 1'b0;
+  longint unsigned hold_gseq = 0;
+  int              hold_retire_cycle = 0;
+  int              hold_limit = 0;
+
+  always @(posedge clk) begin
+    crl_msg_type_e msg_type;
+    if (rst_n) begin
+      msg_type = crl_msg_type_e'(in_msg.frame.header.msg_type);
+      if (in_valid && in_ready) begin
+        if (holding && !hold_retired) begin
+          fail($sformatf("gseq %0d released before the barrier gseq %0d retired", in_msg.gseq,
+                         hold_gseq));
+        end
+        holding      = msg_type inside {MsgInstDefine, MsgSessionDefine, MsgGlobal};
+        hold_retired = 1'b0;
+        hold_divides = msg_type == MsgInstDefine;
+        hold_gseq    = in_msg.gseq;
+      end else if (holding && hold_retired && in_valid && cycle > hold_limit) begin
+        $fatal(1, "tb_crl_risk: cycle %0d: gseq %0d held %0d cycles after barrier gseq %0d retired",
+               cycle, in_msg.gseq, cycle - hold_retire_cycle, hold_gseq);
+      end
+
+      if (holding && !hold_retired && retire_valid && retire.gseq == hold_gseq) begin
+        hold_retired      = 1'b1;
+        hold_retire_cycle = cycle;
+        hold_limit        = cycle + HoldCycles + (hold_divides ? DivideCycles : 0);
+      end
+    end
   end
 
   // --------------------------------------------------------------------------
