@@ -350,7 +350,8 @@ task test_counters();
     foreach (scoreboard.journal_log[i].results[j]) begin
       crl_jrn_result_t result;
       result = scoreboard.journal_log[i].results[j];
-      if (result.tag == (JrnResultTag | 8'(ResFill))) fills++;
+      if (result.tag inside {JrnResultTag | 8'(ResFill), JrnResultTag | 8'(ResAuctionFill)})
+        fills++;
       if (result.tag == (JrnResultTag | 8'(ResReject)) && result.reason >= 8'h10 &&
           result.reason < 8'h20)
         front++;
