@@ -1140,7 +1140,7 @@ Section                                Plan    Built
 =====================================  ======  ========
 Release to front pipeline              1
 Front pipeline                         12      12
-Window insert and issue                3       3
+Window insert and issue                3       4 to 6
 Book pipeline to result record         14      11
 Reorder buffer to formatter            3
 Formatter to first beat on the port    7       5
@@ -1148,7 +1148,10 @@ Total                                  40
 =====================================  ======  ========
 
 The formatter figure runs from the retire beat to the first beat on the
-port (``report_latency``).
+port (``report_latency``). The window figure depends on where the message
+is inserted in the core's 4-cycle slot, because the dispatcher loads its
+offer only in the cycle before a pick cycle, so ``top_latency`` measures
+34 to 36 cycles by phase.
 
 At one single-op message every 4 cycles the journal uses 3 of every 4
 available beats (one input record and one result record). Every op emits

@@ -495,9 +495,10 @@ README's known issues.
        records at c15. No RAM offset moved.
      - every book and top-level test (behaviour), ``syn/run unit match``
        (timing)
-     - open: ``syn/run unit match`` gives -96 ps register to register, on
-       the path from the order row through the used-up and pre-scan
-       compares and the next-kind choice into the context (row B2)
+     - fixed in the unit run: ``syn/run unit match`` on this release
+       gives +239.5 ps register to register and +251.8 ps from the RAM
+       read-data flops, and passes at +45.4 ps. No full-size run of this
+       release exists, and the last one failed at -122 ps in match
    * - C2
      - The search masks ahead of the find-first-set were formed as a
        subtract across the 512-bit row, 3,534 ps for the pair of a scan step.
