@@ -188,6 +188,7 @@ module crl_formal_dispatch #(
   logic resume_legal;
   logic in_order;
   logic barrier_alone;
+  logic barrier_running;
 
   always_comb begin
     new_issue_clear = shadow_q[issue_index] == ShadowWaiting;
@@ -195,6 +196,7 @@ module crl_formal_dispatch #(
         (count_q != '0);
     in_order = 1'b1;
     barrier_alone = 1'b1;
+    barrier_running = 1'b0;
     for (int entry = 0; entry < Entries; entry++) begin
       if (index_t'(entry) != issue_index) begin
         // Nothing else on the instrument is issued or parked
@@ -213,6 +215,14 @@ module crl_formal_dispatch #(
     end
     if (barrier_q[issue_index] && issue_index != head_q) begin
       barrier_alone = 1'b0;
+    end
+    // A barrier taken by the core and not yet finished. The core leaves a
+    // session walk out of its take, so nothing may be offered meanwhile.
+    for (int entry = 0; entry < Entries; entry++) begin
+      if ((shadow_q[entry] == ShadowIssued || shadow_q[entry] == ShadowParked) &&
+          barrier_q[entry]) begin
+        barrier_running = 1'b1;
+      end
     end
   end
 
@@ -246,12 +256,16 @@ module crl_formal_dispatch #(
       a_offer_held : assert (issue_valid && issue_index == held_index_q &&
                              issue.resume == held_resume_q);
     end
+    if (rst_ni && barrier_running) begin
+      a_barrier_quiet : assert (!issue_valid);
+    end
   end
 
   always_comb begin
     c_barrier : cover (rst_ni && handshake && issue.msg.barrier);
     c_resume : cover (rst_ni && handshake && issue.resume);
     c_held_then_taken : cover (rst_ni && handshake && held_q);
+    c_barrier_finish : cover (rst_ni && barrier_running && finish);
   end
 `else
   a_one_per_instrument :
@@ -272,6 +286,9 @@ module crl_formal_dispatch #(
   a_offer_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       held_q |-> issue_valid && issue_index == held_index_q && issue.resume == held_resume_q);
+
+  a_barrier_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) barrier_running |-> !issue_valid);
 `endif
 
 endmodule
