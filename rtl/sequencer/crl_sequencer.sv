@@ -451,6 +451,22 @@ module crl_sequencer #(
 
   a_idle_grows :
   assert property (@(posedge clk_i) disable iff (!rst_ni) idle_bound_q >= $past(idle_bound_q));
+
+  // Every root pop is released once, with the stamp and port of the root head
+  /* verilator lint_off UNUSEDSIGNAL */  // only the port field is checked
+  crl_seq_flags_t release_flags;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign release_flags = crl_seq_flags_t'(release_o.frame.header.flags);
+
+  a_pop_when_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      root_pop |-> !release_valid_o || release_ready_i);
+
+  a_release_as_popped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      root_pop |=> release_valid_o && release_o.frame.timestamp == $past(slot_stamp[0]) &&
+                   release_flags.port == $past(slot_entry[0].port));
 `endif
 
 endmodule
