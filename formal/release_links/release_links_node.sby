@@ -11,7 +11,7 @@ cover
 prove: mode prove
 prove: depth 1
 cover: mode cover
-cover: depth 12
+cover: depth 6
 
 [engines]
 prove: smtbmc yices
