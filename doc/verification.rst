@@ -104,7 +104,7 @@ because it was unbound or on a failed port, are not checked.
 3 Formal Properties
 ===================
 
-Five properties are checked with SymbiYosys at small sizes: 2 ports, 2
+Six properties are checked with SymbiYosys at small sizes: 2 ports, 2
 instruments and 4 messages in flight, with 4 order slots for the free list
 and 16 for the link port. Each proof folder holds a wrapper of immediate
 assertions over registered state and one or more ``.sby`` files, each with
@@ -134,6 +134,9 @@ No.  Property                                   Unit                   Folder   
      returns the word last written to a slot
      two cycles after its read, and holds it
      until the next read's word is due
+6    The ingress retire queue never overflows   ``crl_ingress``        ``retire_queue``    unbounded, k-induction of    every test, through
+                                                                                           length 2 (12 at              ``a_retire_queue_room``
+                                                                                           MaxInFlight 2)
 ===  =========================================  =====================  ==================  ===========================  ===========================
 
 The cover tasks reach their cover points within 16 cycles (release order),
@@ -200,11 +203,19 @@ Releases therefore leave in the order of the root pops. The property ranks a
 release by its stamp and port with its own table, and the rank table check
 compares constants, so depth 16 covers it in full.
 
-Two steps of the argument rest on reading the RTL, not on a proof run.
-First, a node moves the port field of an entry together with the stamp and
-rank it takes. Second, the root pops reach the release register in order.
-The bounded task checks both on the assembled sequencer for the first 16
-cycles, and the simulation test checks them over its runs.
+The two links of the chain that are not slot contracts are proved in the
+``release_links`` folder. ``release_links_node.sby`` gives a merge node
+children whose heads carry the port that their rank names at their stamp,
+and proves that the node head does too, so a node moves the port field with
+the stamp and rank it takes. ``release_links_out.sby`` runs the assembled
+sequencer and proves that the root pops only when the release register is
+free or being taken, that the register is valid exactly while a pop is
+owed, and that it holds the stamp and port of the root head at that pop, so
+each pop is released once and in pop order. Both are k-induction of length
+1 with Yices, and the sequencer asserts the same rules in simulation
+(``a_pop_when_free``, ``a_release_as_popped``). The proof is then complete
+by parts, and only the wiring of the tree (the constant port number of each
+port slot and the connection of ports and nodes) is read from the RTL.
 
 The simulation test asserts the three contract terms and the pop rule on all
 five slots of the assembled tree, next to the invariants of the bounded
@@ -242,9 +253,59 @@ planted fault m022 (section 7.5), which ties the request of the next-link
 RAM high, makes the port read on idle cycles, and ``a_read_held`` then fails
 in the proof and in ``formal_link_port``.
 
-A sixth folder (``dispatch``) proves on the dispatcher's own ports that
-issue is in order, one per instrument, that barriers issue alone and that a
-resume happens only at the head.
+The ``dispatch`` folder proves on the dispatcher's own ports that issue is
+in order, one per instrument, that barriers issue alone, that a resume
+happens only at the head, and that nothing is offered from the take of a
+barrier until its finish (``a_barrier_quiet``). The matching core leaves
+session walks out of its take (``issue_ready_o``) because every walk is a
+barrier, and that the risk stage marks every mass cancel as a barrier is
+read from the RTL and not proved. ``dispatch_proof_properties`` runs the
+same assertions in Verilator.
+
+The retire queue of ingress holds the session table updates of the retire
+stream (definitions, and in replay the expected sequence numbers and
+disconnects) until an issue slot of the session stage takes them. Its depth
+is the in-flight limit. A first beat is pushed in the cycle it is first
+offered, at most one per cycle, and an issue slot pops one entry every
+other cycle once the initialization walk is over. The proof takes four
+limits of the units around ingress as its environment, each read from the
+RTL and listed below.
+
+=====================  ========================================================
+Limit                  Source in the RTL
+=====================  ========================================================
+Credits                The sequencer keeps at most MaxInFlight messages
+                       between release and the take of their last retire beat.
+Front latency          A release reaches the retire register no sooner than
+                       14 cycles later, and the proof allows 13.
+Replay reader          Each message is parsed from two ring units into a
+                       one-entry register, so loads are at least two cycles
+                       apart.
+Live definitions       The risk stage accepts nothing after a configuration
+                       message until its last beat is taken.
+=====================  ========================================================
+
+In the worst case MaxInFlight messages wait behind a slow head, offer their
+first beats one per cycle when it completes, and the returned credits
+release new messages that push at the rate of the pops. The bound is
+proved with span bounds: for every span up to the front latency plus twice
+the in-flight limit plus 8 cycles, the queue count plus the pushes that can
+still come in that span, less its issue slots, stays within the bound. The
+tasks and the bound each proves are listed below. Bounds of 3 at
+MaxInFlight 4 and of 11 at 16 did not close by this method, so the tightest
+bound is not known. In live operation only one definition is in flight at
+a time, so the queue holds at most one entry, which is argued from the risk
+stage and not proved. A copy of ingress that pushes a stalled beat again
+fails ``a_push_room`` at step 37.
+
+===========  ============  =======  ==============  ================
+Task         MaxInFlight   Depth    Bound proved    Induction length
+===========  ============  =======  ==============  ================
+``prove``    4             4        4               2
+``min2``     2             2        2               12
+``default``  16            16       12              2
+``large``    32            32       28              2
+===========  ============  =======  ==============  ================
 
 The last run of ``make formal`` with ``FORMAL_JOBS=1`` passed all six
 folders, covers included, in 839 s of wall time on the shared machine while
@@ -261,6 +322,13 @@ Folder              Wall time (s)    Process time of the proof task (s)
 ``rob_order``       40               26
 ``scoreboard``      45               33
 ==================  ===============  ====================================
+
+The folders added after that run were timed alone with ``sby -f`` on the
+loaded machine, as wall time and CPU time of the whole file: ``dispatch``
+with the barrier property 37 s and 40 s, ``release_links`` 9 s and 15 s,
+and ``retire_queue`` 65 s and 91 s. The cover tasks reach the retire queue
+count of 3 at step 37, the release link covers at steps 3 and 11, and the
+barrier cover at step 5.
 
 4 Protocol Models
 =================
@@ -379,12 +447,18 @@ List                   Content
                        messages in flight, auction unit, dispatcher proof properties
 ``book.list``          matching core with order pool and ladder, random at the small,
                        default and lean builds, heavy result stalls, directed cases,
-                       link read rules asserted (``book_link_rules``)
+                       link read rules asserted (``book_link_rules``), the c7 terms
+                       (``book_core_*``), the early slot choice (``book_sched_cases``),
+                       the session-list next-link bypass (``book_session_next_bypass``)
+                       and books kept uncrossed outside call (``book_state_cross``)
 ``journal.list``       reorder buffer, journal writer and replay reader with 1, 16 and 32
                        messages in flight
 ``back.list``          formatter and control
 ``top.list``           top-level tests at the small build and a subset at the default
-                       build, with the target measurements
+                       build, with the target measurements, four soak tests of mixed
+                       traffic, journal faults and reset with replay
+                       (``dv/top/tb_top_soak.svh``), and a session defined again
+                       while retire is stalled
 ``core.list``          directed uncross and wide-level tests, an uncross behind a sweep,
                        books whose uncross needs all four running sums, the mass
                        cancel rate over lone icebergs, the auction rate checks,
@@ -451,6 +525,29 @@ The tests in ``dv/tests/known_failing.txt`` are run and reported but do not
 fail CI. In this release it holds the three ``top_scan_slot_use`` runs and
 ``book_session_cancel_pairs``, each with its reason, and the README lists
 them with the known issues.
+
+6.5 Soak Tests
+--------------
+
+The soak tests in ``dv/top/tb_top_soak.svh`` run one traffic loop of
+every message kind on 8 instruments, with sweeps, market, FOK, minimum
+quantity, iceberg and post-only orders, every self-trade mode, cancels and
+modifies aimed at icebergs, session and admin mass cancels, halts, call
+and uncross, reference moves, session-downs with redefinition, and
+changing backpressure on reports, feed and AXI. ``top_soak_pool`` empties
+the pool, ``top_soak_journal`` fills a 4 KB ring and injects error
+responses, ``top_soak_skew`` runs skews up to 10 us with late frames on
+every port, and ``top_soak_reset_replay`` resets the engine in traffic and
+replays the ring. Every result is checked by the model and the scoreboard,
+and a hang is caught by the cycle watchdog. ``top.list`` holds the mixed,
+journal and reset soaks on one or two seeds at the small build, and the
+pool and skew soaks are run by hand. Seeds 1 to 18 of the mixed, journal,
+skew and reset soaks at the small build, 1 to 6 at the default build and
+1 to 3 at the lean and minimum-range builds were run by hand on earlier
+versions of the soak file, and their failures are the design review rows
+V1 and V2. The soaks leave out port failure by output timeout, the idle
+bound, the indicative timer and an outputs-on replay after a reset in
+traffic.
 
 7 Mutants
 =========
@@ -582,8 +679,9 @@ logic, and every unit has at least two rows and is listed in
   killed, one equivalent (m006) and one waived (m007).
 * m043 (instrument), m044 (control) and m045 (auction) were drawn with one
   draw per unit (seeds 3101, 3102 and 3103), because each of those units
-  had one row. m043 is killed by the ``define`` assertion of
-  ``crl_instrument`` rather than by a check of the testbench.
+  had one row. m043 is killed in ``risk_random`` by the testbench's check
+  of the config barrier hold, and by the ``define`` assertion of
+  ``crl_instrument``.
 * m006 (sequencer, ``seq_random``) resets ``key_rank_lt_q`` to 1. The
   register loads in every cycle and is read only while both snapshot valid
   bits are set, which reset clears. ``m006.eqy`` proves the merge node
