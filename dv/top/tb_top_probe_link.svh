@@ -6,7 +6,8 @@
 function automatic bit probe_link_test(string name);
   return name inside {"probe_link_throttle", "probe_link_idle_cod", "probe_link_idle_heartbeat",
                       "probe_link_port_return", "probe_link_relogon_walk", "probe_link_ring_lag",
-                      "probe_link_skew_writes", "probe_link_mailbox_full"};
+                      "probe_link_skew_writes", "probe_link_mailbox_full",
+                      "probe_link_replay_sessions"};
 endfunction
 
 // ----------------------------------------------------------------------------
@@ -851,6 +852,74 @@ task automatic probe_link_mailbox_full(crl_tb_env env);
 endtask
 
 // ----------------------------------------------------------------------------
+// Session state after replay
+// ----------------------------------------------------------------------------
+
+// Ports moved by definitions, disconnects made by requests and a session
+// defined again after its disconnect must all come back from the journal
+task automatic probe_link_replay_sessions(crl_tb_env env);
+  crl_frame_t frame;
+  env.configure();
+  env.session_table[12].port                = 1;
+  env.links[12].port                        = 1;
+  env.session_table[11].port                = 0;
+  env.links[11].port                        = 0;
+  env.session_table[9].cancel_on_disconnect = 1'b0;
+  link_define(env, 12);
+  link_define(env, 11);
+  link_define(env, 9);
+  env.backpressure(70, 20, 60, 30);
+  env.random_traffic(200, env.inst_count, 3, 1);
+  for (int i = 0; i < 4; i++) begin
+    env.submit(7, env.limit(3, SideBuy, 5 + i, 2));
+    env.submit(9, env.limit(3, SideBuy, 5 + i, 2));
+  end
+  env.drain(200_000, "the traffic before the disconnects");
+
+  // Requests for 7 and 9, a session-down and a new logon of 10
+  scoreboard.disconnect_expected[1] = 1'b1;
+  env.write_reg("COD_REQUEST", 32'd7);
+  env.drain(100_000, "the disconnect of session 7");
+  env.write_reg("COD_REQUEST", 32'd9);
+  env.drain(100_000, "the disconnect of session 9");
+  scoreboard.disconnect_expected[1] = 1'b0;
+  env.traffic_sessions = '{0, 1, 2, 3, 8, 10, 11, 12};
+  env.submit(10, make_header(MsgSessionDown, 0, 0));
+  env.drain(100_000, "the session-down of session 10");
+  link_define(env, 10);
+  for (int i = 0; i < 3; i++) env.submit(10, env.limit(4, SideSell, 40 + i, 1));
+  env.backpressure(100, 0, 100, 2);
+  env.drain(100_000, "the new logon of session 10");
+  $display("probe_link: %0d messages journaled before the reset", scoreboard.messages);
+
+  env.replay_and_resume(1'b0);
+
+  // Ingress state from the journal
+  env.submit_reject(7, env.limit(3, SideBuy, 4, 1), RsnSessionDisabled);
+  env.submit_reject(9, env.limit(3, SideBuy, 4, 1), RsnSessionDisabled);
+  frame = env.limit(4, SideSell, 40, 1);
+  frame.header.session = 10;
+  frame.header.session_seq = env.links[10].next_seq - 1;
+  port_queue[env.links[10].port].push_back(make_item(frame, ExpSilent, RsnNone, 0, 0));
+  env.submit(10, env.limit(4, SideSell, 44, 1));
+  env.submit(12, env.limit(5, SideBuy, 6, 1));
+  env.submit_reject(12, env.limit(5, SideBuy, 6, 1), RsnWrongPort, 0);
+  env.submit(11, env.limit(5, SideBuy, 7, 1));
+  env.submit_reject(11, env.limit(5, SideBuy, 7, 1), RsnWrongPort, 1);
+  frame = env.limit(5, SideBuy, 8, 1);
+  frame.header.session_seq = env.links[0].next_seq + 1;
+  env.submit_reject(0, frame, RsnSeqGap, -1, 1);
+  env.drain(100_000, "the first frames after replay");
+
+  // Session 4 has a fresh bucket of two tokens
+  link_period(link_next_period());
+  link_burst(env, 4, 3, 2);
+  env.drain(100_000, "the bucket after replay");
+  env.backpressure(70, 20, 60, 30);
+  env.random_traffic(200, env.inst_count, 3, 1);
+endtask
+
+// ----------------------------------------------------------------------------
 // Entry
 // ----------------------------------------------------------------------------
 
@@ -876,15 +945,16 @@ task automatic probe_link_run(crl_tb_env env, string name, int unsigned seed);
   join_none
   env.apply_reset();
   case (name)
-    "probe_link_throttle":       probe_link_throttle(env);
-    "probe_link_idle_cod":       probe_link_idle_cod(env);
-    "probe_link_port_return":    probe_link_port_return(env);
-    "probe_link_relogon_walk":   probe_link_relogon_walk(env);
-    "probe_link_idle_heartbeat": probe_link_idle_heartbeat(env);
-    "probe_link_ring_lag":       probe_link_ring_lag(env);
-    "probe_link_skew_writes":    probe_link_skew_writes(env);
-    "probe_link_mailbox_full":   probe_link_mailbox_full(env);
-    default:                     $fatal(1, "unknown test %s", name);
+    "probe_link_throttle":        probe_link_throttle(env);
+    "probe_link_idle_cod":        probe_link_idle_cod(env);
+    "probe_link_port_return":     probe_link_port_return(env);
+    "probe_link_relogon_walk":    probe_link_relogon_walk(env);
+    "probe_link_idle_heartbeat":  probe_link_idle_heartbeat(env);
+    "probe_link_ring_lag":        probe_link_ring_lag(env);
+    "probe_link_skew_writes":     probe_link_skew_writes(env);
+    "probe_link_mailbox_full":    probe_link_mailbox_full(env);
+    "probe_link_replay_sessions": probe_link_replay_sessions(env);
+    default:                      $fatal(1, "unknown test %s", name);
   endcase
   env.drain(200_000, "the end of the test");
   scoreboard.finish();
