@@ -7,7 +7,7 @@ function automatic bit probe_link_test(string name);
   return name inside {"probe_link_throttle", "probe_link_idle_cod", "probe_link_idle_heartbeat",
                       "probe_link_port_return", "probe_link_relogon_walk", "probe_link_ring_lag",
                       "probe_link_skew_writes", "probe_link_mailbox_full",
-                      "probe_link_replay_sessions"};
+                      "probe_link_replay_sessions", "probe_link_port_burst"};
 endfunction
 
 // ----------------------------------------------------------------------------
@@ -920,6 +920,67 @@ task automatic probe_link_replay_sessions(crl_tb_env env);
 endtask
 
 // ----------------------------------------------------------------------------
+// Bursts on every port
+// ----------------------------------------------------------------------------
+
+// Every port sends ten frames at once, which is more than its queue holds.
+// Even rounds carry one future stamp, so the ports tie and the frames that
+// wait for queue room enter late. Odd rounds are stamped in the past and are
+// all raised. Heartbeats run 5 us behind, so with a skew of 0 the watermarks
+// follow time alone.
+task automatic probe_link_port_burst(crl_tb_env env);
+  int ties;
+  int first;
+  env.configure(0);
+  for (int port = 0; port < int'(NumPorts); port++) port_heartbeat_offset[port] = -5000;
+  env.backpressure(60, 10, 60, 20);
+  for (int round = 0; round < 12; round++) begin
+    logic [63:0] stamp;
+    int          late;
+    env.wait_cycles(4000);
+    stamp = (round % 2 == 0) ? now_ns + 64'd3000 : now_ns - 64'd1500;
+    first = scoreboard.journal_log.size();
+    for (int port = 0; port < int'(NumPorts); port++) begin
+      int session;
+      session = env.session_on_port(port);
+      for (int i = 0; i < 10; i++) begin
+        bit side;
+        side = (port + i + round) % 2;
+        env.submit_at(session, env.limit(
+                      3 + (port + round) % 8,
+                      side,
+                      env.mid_tick + (side == SideBuy ? 0 : 1) - i % 2,
+                      1 + i % 3
+                      ), stamp);
+      end
+    end
+    env.drain(200_000, "a burst on every port");
+    ties = 0;
+    late = 0;
+    for (int i = first; i < scoreboard.journal_log.size(); i++) begin
+      crl_seq_flags_t flags;
+      flags = scoreboard.journal_log[i].frame.header.flags;
+      if (flags.late) late++;
+      else if (scoreboard.journal_log[i].frame.timestamp == stamp) ties++;
+    end
+    $display("probe_link: burst round %0d, %0d frames at one stamp, %0d raised", round, ties, late);
+    if (scoreboard.journal_log.size() - first != 10 * int'(NumPorts))
+      tb_error($sformatf(
+               "burst round %0d: %0d messages journaled, expected %0d",
+               round,
+               scoreboard.journal_log.size() - first,
+               10 * NumPorts
+               ));
+    if (round % 2 == 0 && ties < 8 * int'(NumPorts))
+      tb_error($sformatf("burst round %0d: only %0d frames tied", round, ties));
+    if (round % 2 == 1 && late != 10 * int'(NumPorts))
+      tb_error($sformatf("burst round %0d: %0d frames raised, expected all", round, late));
+  end
+  env.backpressure(100, 0, 100, 2);
+  link_check_counters(env, 0);
+endtask
+
+// ----------------------------------------------------------------------------
 // Entry
 // ----------------------------------------------------------------------------
 
@@ -954,6 +1015,7 @@ task automatic probe_link_run(crl_tb_env env, string name, int unsigned seed);
     "probe_link_skew_writes":     probe_link_skew_writes(env);
     "probe_link_mailbox_full":    probe_link_mailbox_full(env);
     "probe_link_replay_sessions": probe_link_replay_sessions(env);
+    "probe_link_port_burst":      probe_link_port_burst(env);
     default:                      $fatal(1, "unknown test %s", name);
   endcase
   env.drain(200_000, "the end of the test");
