@@ -32,3 +32,4 @@ opt_clean
 ../../rtl/sequencer/crl_sequencer_node.sv
 ../../rtl/sequencer/crl_sequencer.sv
 crl_formal_release_links_out.sv
+../release_order/crl_formal_sequencer_env.svh

@@ -37,3 +37,4 @@ opt_clean
 ../../rtl/sequencer/crl_sequencer_node.sv
 ../../rtl/sequencer/crl_sequencer.sv
 crl_formal_release_order.sv
+crl_formal_sequencer_env.svh
