@@ -10,7 +10,8 @@ int unsigned probe_background_sent;
 
 function automatic bit probe_book_test(string name);
   return name inside {"probe_modify_chains", "probe_mass_race", "probe_auction_mix",
-                      "probe_band_sweeps", "probe_pool_churn"};
+                      "probe_band_sweeps", "probe_pool_churn", "probe_admin_edges",
+                      "probe_indicative_undefined"};
 endfunction
 
 // ----------------------------------------------------------------------------
@@ -807,6 +808,157 @@ task automatic probe_pool_churn(crl_tb_env env);
 endtask
 
 // ----------------------------------------------------------------------------
+// Reference prices and admin requests at their limits
+// ----------------------------------------------------------------------------
+
+function automatic crl_frame_t probe_indicative(int instrument);
+  crl_frame_t     frame;
+  crl_body_mass_t body;
+  frame           = make_header(MsgIndicative, 0, 0);
+  body            = '0;
+  body.instrument = 16'(instrument);
+  frame.body      = body;
+  return frame;
+endfunction
+
+// Sequence number of the last journaled message of a type, or -1
+function automatic int probe_last_of(crl_msg_type_e msg_type);
+  for (int i = scoreboard.journal_log.size() - 1; i >= 0; i--)
+  if (scoreboard.journal_log[i].frame.header.msg_type == msg_type)
+    return int'(scoreboard.journal_log[i].gseq);
+  return -1;
+endfunction
+
+// Reference prices that must be rejected: off the tick grid, below the
+// base, past the last tick and negative
+function automatic int probe_bad_price(crl_tb_env env, int instrument, int kind);
+  case (kind)
+    0:       return env.price_at(instrument, 30) + 2;
+    1:       return env.price_at(instrument, 0) - int'(env.inst_table[instrument].tick_size);
+    2:       return env.price_at(instrument, int'(env.cfg.NumTicks));
+    default: return -env.price_at(instrument, 1);
+  endcase
+endfunction
+
+// Instrument 3 gets a band of 3 ticks and no reference, so the band waits
+// for the first valid reference. Reference prices off the tick grid, below
+// the base, past the last tick and negative are each rejected and leave the
+// reference as it was, which orders at the band edge then show. Invalid
+// trading states, requests for a removed instrument, an admin mass cancel
+// for every instrument, and indicative requests from the mailbox in and
+// out of call follow.
+task automatic probe_admin_edges(crl_tb_env env);
+  int last_tick;
+  int rejects;
+  last_tick = int'(env.cfg.NumTicks) - 1;
+  env.configure();
+
+  // Band without a reference
+  env.inst_table[3].band_ticks = 3;
+  env.admin(make_inst_define(3, env.inst_table[3]));
+  env.admin(make_state(3, StateContinuous));
+  env.drain();
+  env.submit(1, env.limit(3, SideSell, last_tick, 10));
+  env.submit(7, make_new_order(0, 0, 3, SideSell, OrdIceberg, TifDay, env.price_at(3, 2), 12, 4));
+  env.submit(0, env.limit(3, SideBuy, 0, 10));
+  env.drain();
+  env.submit(8, make_new_order(0, 0, 3, SideBuy, OrdMarket, TifIoc, 0, 25));
+  env.drain();
+
+  // Rejected references keep the previous one, first none and then the
+  // last tick
+  for (int kind = 0; kind < 4; kind++) begin
+    env.admin(make_ref_price(3, probe_bad_price(env, 3, kind)));
+    env.submit(1, env.limit(3, SideSell, last_tick - 10, 5));
+  end
+  env.admin(make_ref_price(3, env.price_at(3, last_tick)));
+  for (int kind = 0; kind < 4; kind++) begin
+    env.admin(make_ref_price(3, probe_bad_price(env, 3, kind)));
+    env.submit(1, env.limit(3, SideSell, last_tick - 3, 5));
+    env.submit(7, env.limit(3, SideSell, last_tick - 4, 5));
+  end
+  env.drain();
+  env.submit(0, make_new_order(0, 0, 3, SideBuy, OrdMarket, TifDay, 0, 200));
+  env.submit(0, make_new_order(0, 0, 3, SideSell, OrdMarket, TifFok, 0, 5));
+  env.drain();
+
+  // Reference at tick 0, so the sell market is limited at the ladder end
+  env.admin(make_ref_price(3, env.price_at(3, 0)));
+  env.submit(1, env.limit(3, SideBuy, 0, 7));
+  env.submit(7, env.limit(3, SideBuy, 2, 7));
+  env.submit(0, make_new_order(0, 0, 3, SideSell, OrdMarket, TifIoc, 0, 30));
+  env.drain();
+
+  // Trading states above halted, and states for the instrument in turn
+  for (int state = 5; state < 8; state++) begin
+    env.admin(make_state(3, crl_trade_state_e'(state)));
+    env.submit(0, env.limit(3, SideBuy, 1, 3));
+  end
+  env.drain();
+
+  // A removed instrument
+  env.admin(make_admin_mass(7));
+  env.drain();
+  env.inst_table[7].defined = 1'b0;
+  env.admin(make_inst_define(7, env.inst_table[7]));
+  env.admin(make_state(7, StateCall));
+  env.admin(make_ref_price(7, env.price_at(7, env.mid_tick)));
+  env.admin(make_admin_mass(7));
+  env.submit(0, env.limit(7, SideBuy, env.mid_tick, 5));
+  env.submit(0, make_cancel(0, 0, 7, 0));
+  env.submit(0, make_mass_cancel(0, 0, 7));
+  env.admin(make_admin_mass(int'(AllInstruments)));
+  env.drain();
+  env.inst_table[7].defined = 1'b1;
+  env.admin(make_inst_define(7, env.inst_table[7]));
+  env.admin(make_state(7, StateContinuous));
+  env.drain();
+
+  // Indicative requests from the mailbox, out of call and in call
+  env.admin(probe_indicative(5));
+  env.admin(make_state(5, StateCall));
+  env.admin(probe_indicative(5));
+  env.submit(1, env.limit(5, SideBuy, env.mid_tick + 2, 10));
+  env.submit(7, env.limit(5, SideSell, env.mid_tick - 2, 6));
+  env.drain();
+  env.admin(probe_indicative(5));
+  env.admin(make_state(5, StateHalted));
+  env.admin(probe_indicative(5));
+  env.admin(make_state(5, StateContinuous));
+  env.drain();
+
+  rejects = 0;
+  foreach (scoreboard.journal_log[i])
+  if (scoreboard.journal_log[i].frame.header.flags[5:0] == 6'(env.cfg.NumPorts) &&
+        scoreboard.journal_log[i].results.size() != 0 &&
+        scoreboard.journal_log[i].results[0].tag == (JrnResultTag | 8'(ResReject)))
+    rejects++;
+  $display("admin edges: %0d admin messages rejected, last indicative gseq %0d", rejects,
+           probe_last_of(MsgIndicative));
+endtask
+
+
+// An indicative request for a removed instrument and for one past the last.
+// The model ends it with ResNone, as for any instrument outside call, while
+// a state change, reference or admin mass cancel for the same instrument is
+// rejected with RsnBadInstrument.
+task automatic probe_indicative_undefined(crl_tb_env env);
+  env.configure();
+  env.inst_table[7].defined = 1'b0;
+  env.admin(make_inst_define(7, env.inst_table[7]));
+  env.admin(make_state(7, StateCall));
+  env.admin(probe_indicative(7));
+  env.admin(probe_indicative(int'(env.cfg.NumInstruments)));
+  env.drain();
+  env.inst_table[7].defined = 1'b1;
+  env.admin(make_inst_define(7, env.inst_table[7]));
+  env.admin(make_state(7, StateContinuous));
+  env.drain();
+  $display("indicative undefined: %0d indicative requests journaled", probe_count_type(
+           MsgIndicative));
+endtask
+
+// ----------------------------------------------------------------------------
 // Run
 // ----------------------------------------------------------------------------
 
@@ -840,6 +992,8 @@ task automatic probe_book_run(crl_tb_env env, string name, int unsigned seed);
     "probe_auction_mix":   probe_auction_mix(env);
     "probe_band_sweeps":   probe_band_sweeps(env);
     "probe_pool_churn":    probe_pool_churn(env);
+    "probe_admin_edges":   probe_admin_edges(env);
+    "probe_indicative_undefined": probe_indicative_undefined(env);
     default:               $fatal(1, "unknown test %s", name);
   endcase
   env.backpressure(100, 0, 100, 2);
