@@ -459,6 +459,7 @@ endtask
 // enter call again, with the exit sent right behind the last orders.
 // Instrument 7 never gets a reference price. Instrument 4 has negative
 // prices only, and the ladder of instrument 5 crosses zero at mid_tick.
+// With +replay the run is replayed from the journal at the end, outputs on.
 task automatic probe_auction_mix(crl_tb_env env);
   int               auction_insts[$] = '{4, 5, 6, 7};
   int               traders      [$] = '{1, 2, 3, 7, 8, 9};
@@ -583,6 +584,13 @@ task automatic probe_auction_mix(crl_tb_env env);
   while (probe_background_running) @(tick);
   env.drain(400_000, "the auction rounds");
   env.write_reg("INDICATIVE", 0);
+  env.drain();
+
+  // Replay of the whole run must give every result and output again
+  if ($test$plusargs("replay")) begin
+    env.backpressure(100, 0, 100, 2);
+    env.replay_and_resume(1'b1);
+  end
   $display(
       "auction mix: %0d rounds, %0d over the whole ladder, %0d calls told to enter call again, %0d session mass cancels in call, %0d background orders",
       rounds, wide_rounds, recalls, mass_cancels, probe_background_sent);
