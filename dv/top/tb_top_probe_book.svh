@@ -527,7 +527,7 @@ task automatic probe_auction_mix(crl_tb_env env);
         end
       end
       if (wide) begin
-        // Buys high and sells low across the whole ladder, out to its ends
+        // Random ticks over the whole ladder, the first two at its ends
         int tick;
         if (k < 2) tick = (side == SideBuy) ? int'(env.cfg.NumTicks) - 1 : 0;
         else tick = int'(env.rng.below(env.cfg.NumTicks));
