@@ -297,8 +297,9 @@ Bits        Field             Content
 ==========  ================  ==================================================
 143:128     ``instrument``    instrument number
 159:144     reserved
-191:160     ``price``         reference price, on the ladder or rejected
-                              with ``RsnOutsideLadder``
+191:160     ``price``         reference price, rejected off the ladder with
+                              ``RsnOutsideLadder`` and off a tick with
+                              ``RsnOffTick`` (checks 6 to 8 of section 6.3)
 255:192     reserved
 ==========  ================  ==================================================
 
@@ -437,8 +438,11 @@ A new order that passes takes an order slot. When none is free, it waits
 until it is the oldest message in flight and then 16 cycles more. If there
 is still none, it is rejected with ``RsnPoolEmpty``.
 
-Admin messages are checked as follows. A trading state change to call is
-unsupported without the auction feature, as is an indicative request. An
+Admin messages are checked as follows. A trading state change, a
+reference price, an indicative request and an admin mass cancel for an
+instrument at or above NumInstruments or not defined are rejected with
+``RsnBadInstrument`` before any other check. A trading state change to call
+is unsupported without the auction feature, as is an indicative request. An
 instrument definition for an instrument at or above NumInstruments is
 rejected with ``RsnBadInstrument``, and one that is enabled with a zero tick
 or lot size with ``RsnBadField``. A trading state above 4 and a session

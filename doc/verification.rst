@@ -471,6 +471,14 @@ List                   Content
 ``signoff.list``       the five formal properties and the release order invariants and
                        slot contract as concurrent assertions
 ``cover.list``         directed tests that hit test-plan cover points (section 8.3)
+``probe_book.list``    black-box probes of modify chains, mass cancels racing with
+                       fills, auctions beside continuous trading with replay, bands
+                       and sweeps to the window edge, pool churn and admin requests
+                       at their limits, at the small build and partly at the default
+                       build
+``probe_link.list``    black-box probes of token buckets, the idle bound, failed ports,
+                       disconnect walks, a lagging ring, skew writes, the full
+                       mailbox, session state after replay and bursts on every port
 =====================  ==================================================================
 
 6.2 Directed Tests from the Models

@@ -1051,12 +1051,15 @@ class crl_tb_model;
     longint volume;
     longint imbalance;
     instrument = int'(message.body[15:0]);
+    if (instrument >= int'(cfg.NumInstruments) || !inst_def[instrument].defined) begin
+      reject(RsnBadInstrument);
+      return;
+    end
     if (!cfg.EnAuction) begin
       reject(RsnUnsupported);
       return;
     end
-    if (instrument >= int'(cfg.NumInstruments) || !inst_def[instrument].defined ||
-        inst_state[instrument] != StateCall) begin
+    if (inst_state[instrument] != StateCall) begin
       results.push_back(blank(ResNone, instrument));
       return;
     end
