@@ -237,8 +237,7 @@ module crl_engine #(
   logic                    auction_entry_valid;
   crl_side_e               auction_entry_side;
   logic                    auction_entry_occupied;
-  logic [QtyW+SlotW:0]     auction_entry_visible;
-  logic [QtyW+SlotW:0]     auction_entry_hidden;
+  logic [QtyW+SlotW:0]     auction_entry_quantity;
   crl_auction_ctx_t        auction_ctx_out;
   logic [TickW-1:0]        auction_next_low;
   logic [TickW-1:0]        auction_next_high;
@@ -480,8 +479,7 @@ module crl_engine #(
     .auction_entry_valid_o    (auction_entry_valid),
     .auction_entry_side_o     (auction_entry_side),
     .auction_entry_occupied_o (auction_entry_occupied),
-    .auction_entry_visible_o  (auction_entry_visible),
-    .auction_entry_hidden_o   (auction_entry_hidden),
+    .auction_entry_quantity_o (auction_entry_quantity),
     .auction_ctx_o            (auction_ctx_out),
     .auction_next_low_o       (auction_next_low),
     .auction_next_high_o      (auction_next_high),
@@ -575,8 +573,7 @@ module crl_engine #(
     .entry_valid_i   (auction_entry_valid),
     .entry_side_i    (auction_entry_side),
     .entry_occupied_i(auction_entry_occupied),
-    .entry_visible_i (auction_entry_visible),
-    .entry_hidden_i  (auction_entry_hidden),
+    .entry_quantity_i(auction_entry_quantity),
     .ctx_i           (auction_ctx_out),
     .next_low_i      (auction_next_low),
     .next_high_i     (auction_next_high),

@@ -19,21 +19,20 @@ module crl_auction #(
     input logic [crl_pkg::PriceW-1:0] base_price_i,  // c3, book message
     input logic [               15:0] tick_size_i,   // c3, book message
 
-    // Level entries, c5 and c6 (low tick), c8 and c11 (high tick)
-    input logic entry_valid_i,  // c5, c6, c8, c11
+    // Level entries, c6 and c7 (low tick), c9 and c12 (high tick)
+    input logic entry_valid_i,  // c6, c7, c9, c12
     input crl_pkg::crl_side_e entry_side_i,  // with entry_valid_i
     input logic entry_occupied_i,  // with entry_valid_i, bitmap bit of the side
-    input logic [crl_pkg::QtyW+crl_pkg::SlotW:0] entry_visible_i,  // with entry_valid_i
-    input logic [crl_pkg::QtyW+crl_pkg::SlotW:0] entry_hidden_i,  // with entry_valid_i
+    input logic [crl_pkg::QtyW+crl_pkg::SlotW:0] entry_quantity_i,  // visible plus hidden
 
     // Running context and the next ticks of the walks
     input crl_pkg::crl_auction_ctx_t ctx_i,  // c8, as the previous step left it
     input logic [crl_pkg::TickW-1:0] next_low_i,  // c10, low unit result
     input logic [crl_pkg::TickW-1:0] next_high_i,  // c10, high unit result
 
-    // Updated context with the best so far, c14
-    output logic                      step_valid_o,  // c14
-    output crl_pkg::crl_auction_ctx_t ctx_o          // c14
+    // Updated context with the best so far, c15
+    output logic                      step_valid_o,  // c15
+    output crl_pkg::crl_auction_ctx_t ctx_o          // c15
 );
 
   import crl_pkg::*;
@@ -54,7 +53,7 @@ module crl_auction #(
   localparam int unsigned CandHighGap = 2;
   localparam int unsigned CandHigh = 3;
 
-  // Context fields carried to the pick at c13. The evaluation sums are not
+  // Context fields carried to the pick at c14. The evaluation sums are not
   // carried, because the totals pass leaves them at zero.
   typedef struct packed {
     sum_t   buy_total;
@@ -91,8 +90,8 @@ module crl_auction #(
   // Step pipeline
   // --------------------------------------------------------------------------
 
-  logic  [13:4] valid_q;
-  step_t        step_q  [4:13];
+  logic  [14:4] valid_q;
+  step_t        step_q  [4:14];
   step_t        step_d;
 
   assign step_d = '{
@@ -109,13 +108,13 @@ module crl_auction #(
     if (!rst_ni) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[12:4], step_valid_i};
+      valid_q <= {valid_q[13:4], step_valid_i};
     end
   end
 
   always_ff @(posedge clk_i) begin
     step_q[4] <= step_d;
-    for (int cycle = 5; cycle <= 13; cycle++) begin
+    for (int cycle = 5; cycle <= 14; cycle++) begin
       step_q[cycle] <= step_q[cycle-1];
     end
   end
@@ -157,74 +156,39 @@ module crl_auction #(
   sum_t entry_buy;
   sum_t entry_sell;
 
-  assign entry_total = (entry_valid_i && entry_occupied_i) ? entry_visible_i + entry_hidden_i : '0;
+  assign entry_total = (entry_valid_i && entry_occupied_i) ? entry_quantity_i : '0;
   assign entry_buy   = (entry_side_i == SideBuy) ? entry_total : '0;
   assign entry_sell  = (entry_side_i == SideSell) ? entry_total : '0;
 
-  // The last entry's visible and hidden quantities go into the running sums
-  // through a carry-save stage, so c11 has one carry chain instead of two
-  logic entry_buy_taken;
-  logic entry_sell_taken;
-  sum_t entry_buy_visible;
-  sum_t entry_buy_hidden;
-  sum_t entry_sell_visible;
-  sum_t entry_sell_hidden;
-
-  assign entry_buy_taken    = entry_valid_i && entry_occupied_i && entry_side_i == SideBuy;
-  assign entry_sell_taken   = entry_valid_i && entry_occupied_i && entry_side_i == SideSell;
-  assign entry_buy_visible  = entry_buy_taken ? entry_visible_i : '0;
-  assign entry_buy_hidden   = entry_buy_taken ? entry_hidden_i : '0;
-  assign entry_sell_visible = entry_sell_taken ? entry_visible_i : '0;
-  assign entry_sell_hidden  = entry_sell_taken ? entry_hidden_i : '0;
-
-  function automatic sum_t add3(input sum_t a, input sum_t b, input sum_t c);
-    sum_t sum_bits;
-    sum_t carry_bits;
-    sum_bits   = a ^ b ^ c;
-    carry_bits = (a & b) | (a & c) | (b & c);
-    return sum_bits + (carry_bits << 1);
-  endfunction
-
-  // a - b - c is a + ~b + ~c + 2, with the 2 added in a second carry-save row
-  function automatic sum_t sub3(input sum_t a, input sum_t b, input sum_t c);
-    sum_t sum_bits;
-    sum_t carry_bits;
-    sum_bits   = a ^ ~b ^ ~c;
-    carry_bits = (a & ~b) | (a & ~c) | (~b & ~c);
-    return add3(sum_bits, carry_bits << 1, sum_t'(2));
-  endfunction
-
   // --------------------------------------------------------------------------
-  // Low tick entries, c5 and c6
+  // Low tick entries, c6 and c7
   // --------------------------------------------------------------------------
 
   sum_t      low_first_total_q;
   crl_side_e low_first_side_q;
-  sum_t      low_buy_q         [7:9];
-  sum_t      low_sell_q        [7:9];
+  sum_t      low_buy_q         [8:9];
+  sum_t      low_sell_q        [8:9];
 
   always_ff @(posedge clk_i) begin
     low_first_total_q <= entry_total;
     low_first_side_q  <= entry_side_i;
     if (entry_side_i == SideBuy) begin
-      low_buy_q[7]  <= entry_total;
-      low_sell_q[7] <= low_first_total_q;
+      low_buy_q[8]  <= entry_total;
+      low_sell_q[8] <= low_first_total_q;
     end else begin
-      low_buy_q[7]  <= low_first_total_q;
-      low_sell_q[7] <= entry_total;
+      low_buy_q[8]  <= low_first_total_q;
+      low_sell_q[8] <= entry_total;
     end
-    for (int cycle = 8; cycle <= 9; cycle++) begin
-      low_buy_q[cycle]  <= low_buy_q[cycle-1];
-      low_sell_q[cycle] <= low_sell_q[cycle-1];
-    end
+    low_buy_q[9]  <= low_buy_q[8];
+    low_sell_q[9] <= low_sell_q[8];
   end
 
   // --------------------------------------------------------------------------
-  // Context and the first entry of the high tick, c8
+  // Context at c8 and the first entry of the high tick, c9
   // --------------------------------------------------------------------------
 
   crl_auction_ctx_t ctx_q;
-  kept_t            kept_q            [10:13];
+  kept_t            kept_q            [10:14];
   sum_t             high_first_buy_q;
   sum_t             high_first_sell_q;
 
@@ -239,7 +203,7 @@ module crl_auction #(
         best_volume: ctx_q.best_volume,
         best_imbalance: ctx_q.best_imbalance
     };
-    for (int cycle = 11; cycle <= 13; cycle++) begin
+    for (int cycle = 11; cycle <= 14; cycle++) begin
       kept_q[cycle] <= kept_q[cycle-1];
     end
     high_first_buy_q  <= entry_buy;
@@ -247,21 +211,21 @@ module crl_auction #(
   end
 
   // --------------------------------------------------------------------------
-  // Sums from the context, c9
+  // Sums from the context, c9, and the first entry of the high tick, c10
   // --------------------------------------------------------------------------
 
   // Partial sums of the high tick wait for its last entry
-  sum_t  buy_low_q           [10:12];
-  sum_t  buy_low_gap_q       [10:12];
-  sum_t  sell_low_q          [10:13];
-  sum_t  sell_high_q         [10:12];
-  sum_t  buy_below_q         [10:13];
-  sum_t  buy_above_part_q    [10:11];
-  sum_t  sell_above_part_q   [10:11];
-  sum_t  sell_high_gap_part_q[10:11];
-  sum_t  buy_total_part_q    [10:11];
-  sum_t  sell_total_part_q   [10:11];
-  tick_t best_distance_q     [10:13];
+  sum_t  buy_low_q           [10:13];
+  sum_t  buy_low_gap_q       [10:13];
+  sum_t  sell_low_q          [10:14];
+  sum_t  sell_high_q         [10:13];
+  sum_t  buy_below_q         [10:14];
+  sum_t  buy_above_part_q    [10:12];
+  sum_t  sell_above_part_q   [10:12];
+  sum_t  sell_high_gap_part_q[10:12];
+  sum_t  buy_total_part_q    [10:12];
+  sum_t  sell_total_part_q   [10:12];
+  tick_t best_distance_q     [10:14];
 
   always_ff @(posedge clk_i) begin
     buy_low_q[10]            <= ctx_q.buy_total - ctx_q.buy_below;
@@ -269,23 +233,28 @@ module crl_auction #(
     sell_low_q[10]           <= ctx_q.sell_below + low_sell_q[9];
     sell_high_q[10]          <= ctx_q.sell_total - ctx_q.sell_above;
     buy_below_q[10]          <= ctx_q.buy_below + low_buy_q[9];
-    buy_above_part_q[10]     <= ctx_q.buy_above + high_first_buy_q;
-    sell_above_part_q[10]    <= ctx_q.sell_above + high_first_sell_q;
-    sell_high_gap_part_q[10] <= ctx_q.sell_total - ctx_q.sell_above - high_first_sell_q;
-    buy_total_part_q[10]     <= ctx_q.buy_total + low_buy_q[9] + high_first_buy_q;
-    sell_total_part_q[10]    <= ctx_q.sell_total + low_sell_q[9] + high_first_sell_q;
+    buy_above_part_q[10]     <= ctx_q.buy_above;
+    sell_above_part_q[10]    <= ctx_q.sell_above;
+    sell_high_gap_part_q[10] <= ctx_q.sell_total - ctx_q.sell_above;
+    buy_total_part_q[10]     <= ctx_q.buy_total + low_buy_q[9];
+    sell_total_part_q[10]    <= ctx_q.sell_total + low_sell_q[9];
     best_distance_q[10]      <= distance(ctx_q.best_tick, step_q[9].ref_tick);
-    buy_above_part_q[11]     <= buy_above_part_q[10];
-    sell_above_part_q[11]    <= sell_above_part_q[10];
-    sell_high_gap_part_q[11] <= sell_high_gap_part_q[10];
-    buy_total_part_q[11]     <= buy_total_part_q[10];
-    sell_total_part_q[11]    <= sell_total_part_q[10];
-    for (int cycle = 11; cycle <= 12; cycle++) begin
+    buy_above_part_q[11]     <= buy_above_part_q[10] + high_first_buy_q;
+    sell_above_part_q[11]    <= sell_above_part_q[10] + high_first_sell_q;
+    sell_high_gap_part_q[11] <= sell_high_gap_part_q[10] - high_first_sell_q;
+    buy_total_part_q[11]     <= buy_total_part_q[10] + high_first_buy_q;
+    sell_total_part_q[11]    <= sell_total_part_q[10] + high_first_sell_q;
+    buy_above_part_q[12]     <= buy_above_part_q[11];
+    sell_above_part_q[12]    <= sell_above_part_q[11];
+    sell_high_gap_part_q[12] <= sell_high_gap_part_q[11];
+    buy_total_part_q[12]     <= buy_total_part_q[11];
+    sell_total_part_q[12]    <= sell_total_part_q[11];
+    for (int cycle = 11; cycle <= 13; cycle++) begin
       buy_low_q[cycle]     <= buy_low_q[cycle-1];
       buy_low_gap_q[cycle] <= buy_low_gap_q[cycle-1];
       sell_high_q[cycle]   <= sell_high_q[cycle-1];
     end
-    for (int cycle = 11; cycle <= 13; cycle++) begin
+    for (int cycle = 11; cycle <= 14; cycle++) begin
       sell_low_q[cycle]      <= sell_low_q[cycle-1];
       buy_below_q[cycle]     <= buy_below_q[cycle-1];
       best_distance_q[cycle] <= best_distance_q[cycle-1];
@@ -328,14 +297,14 @@ module crl_auction #(
   end
 
   // --------------------------------------------------------------------------
-  // Last entry and gap prices, c11 and c12
+  // Gap prices, c11 and c12, and the last entry, c12
   // --------------------------------------------------------------------------
 
-  sum_t     buy_high_q          [12:13];
+  sum_t     buy_high_q          [13:14];
   sum_t     sell_high_gap_q;
-  sum_t     sell_above_q        [12:13];
-  sum_t     buy_total_q         [12:13];
-  sum_t     sell_total_q        [12:13];
+  sum_t     sell_above_q        [13:14];
+  sum_t     buy_total_q         [13:14];
+  sum_t     sell_total_q        [13:14];
   product_t low_gap_product_q;
   product_t high_gap_product_q;
   tick_t    low_gap_distance_q;
@@ -345,55 +314,65 @@ module crl_auction #(
 
 
   always_ff @(posedge clk_i) begin
-    buy_high_q[12]      <= add3(buy_above_part_q[11], entry_buy_visible, entry_buy_hidden);
-    sell_high_gap_q     <= sub3(sell_high_gap_part_q[11], entry_sell_visible, entry_sell_hidden);
-    sell_above_q[12]    <= add3(sell_above_part_q[11], entry_sell_visible, entry_sell_hidden);
-    buy_total_q[12]     <= add3(buy_total_part_q[11], entry_buy_visible, entry_buy_hidden);
-    sell_total_q[12]    <= add3(sell_total_part_q[11], entry_sell_visible, entry_sell_hidden);
+    buy_high_q[13]      <= buy_above_part_q[12] + entry_buy;
+    sell_high_gap_q     <= sell_high_gap_part_q[12] - entry_sell;
+    sell_above_q[13]    <= sell_above_part_q[12] + entry_sell;
+    buy_total_q[13]     <= buy_total_part_q[12] + entry_buy;
+    sell_total_q[13]    <= sell_total_part_q[12] + entry_sell;
     low_gap_product_q   <= product_t'(low_gap_tick_q[11]) * product_t'(step_q[11].size);
     high_gap_product_q  <= product_t'(high_gap_tick_q[11]) * product_t'(step_q[11].size);
-    low_gap_distance_q  <= distance(low_gap_tick_q[11], step_q[11].ref_tick);
-    high_gap_distance_q <= distance(high_gap_tick_q[11], step_q[11].ref_tick);
+    low_gap_distance_q  <= distance(low_gap_tick_q[12], step_q[12].ref_tick);
+    high_gap_distance_q <= distance(high_gap_tick_q[12], step_q[12].ref_tick);
     low_gap_price_q     <= step_q[12].base + price_t'(low_gap_product_q);
     high_gap_price_q    <= step_q[12].base + price_t'(high_gap_product_q);
-    buy_high_q[13]      <= buy_high_q[12];
-    sell_above_q[13]    <= sell_above_q[12];
-    buy_total_q[13]     <= buy_total_q[12];
-    sell_total_q[13]    <= sell_total_q[12];
+    buy_high_q[14]      <= buy_high_q[13];
+    sell_above_q[14]    <= sell_above_q[13];
+    buy_total_q[14]     <= buy_total_q[13];
+    sell_total_q[14]    <= sell_total_q[13];
   end
 
   // --------------------------------------------------------------------------
-  // Volume and imbalance per candidate, c12
+  // Volume, imbalance, distance, tick and price per candidate, c13
   // --------------------------------------------------------------------------
 
-  sum_t  [NumCandidates-1:0] buy;
-  sum_t  [NumCandidates-1:0] sell;
-  logic  [NumCandidates-1:0] present;
-  logic  [NumCandidates-1:0] present_q;
-  sum_t  [NumCandidates-1:0] volume_q;
-  sum_t  [NumCandidates-1:0] imbalance_q;
-  tick_t [NumCandidates-1:0] distance_q;
+  sum_t   [NumCandidates-1:0] buy;
+  sum_t   [NumCandidates-1:0] sell;
+  logic   [NumCandidates-1:0] present;
+  logic   [NumCandidates-1:0] present_q;
+  sum_t   [NumCandidates-1:0] volume_q;
+  sum_t   [NumCandidates-1:0] imbalance_q;
+  tick_t  [NumCandidates-1:0] distance_q;
+  tick_t  [NumCandidates-1:0] tick_q;
+  price_t [NumCandidates-1:0] price_q;
 
-  assign buy[CandLow]         = buy_low_q[12];
-  assign sell[CandLow]        = sell_low_q[12];
-  assign buy[CandLowGap]      = buy_low_gap_q[12];
-  assign sell[CandLowGap]     = sell_low_q[12];
-  assign buy[CandHighGap]     = buy_high_q[12];
+  assign buy[CandLow]         = buy_low_q[13];
+  assign sell[CandLow]        = sell_low_q[13];
+  assign buy[CandLowGap]      = buy_low_gap_q[13];
+  assign sell[CandLowGap]     = sell_low_q[13];
+  assign buy[CandHighGap]     = buy_high_q[13];
   assign sell[CandHighGap]    = sell_high_gap_q;
-  assign buy[CandHigh]        = buy_high_q[12];
-  assign sell[CandHigh]       = sell_high_q[12];
+  assign buy[CandHigh]        = buy_high_q[13];
+  assign sell[CandHigh]       = sell_high_q[13];
 
-  assign present[CandLow]     = !step_q[12].totals;
-  assign present[CandLowGap]  = low_gap_present_q[12];
-  assign present[CandHighGap] = high_gap_present_q[12];
-  assign present[CandHigh]    = !step_q[12].totals && !step_q[12].single;
+  assign present[CandLow]     = !step_q[13].totals;
+  assign present[CandLowGap]  = low_gap_present_q[13];
+  assign present[CandHighGap] = high_gap_present_q[13];
+  assign present[CandHigh]    = !step_q[13].totals && !step_q[13].single;
 
   always_ff @(posedge clk_i) begin
     present_q               <= present;
-    distance_q[CandLow]     <= low_distance_q[12];
+    distance_q[CandLow]     <= low_distance_q[13];
     distance_q[CandLowGap]  <= low_gap_distance_q;
     distance_q[CandHighGap] <= high_gap_distance_q;
-    distance_q[CandHigh]    <= high_distance_q[12];
+    distance_q[CandHigh]    <= high_distance_q[13];
+    tick_q[CandLow]         <= step_q[13].low;
+    tick_q[CandLowGap]      <= low_gap_tick_q[13];
+    tick_q[CandHighGap]     <= high_gap_tick_q[13];
+    tick_q[CandHigh]        <= step_q[13].high;
+    price_q[CandLow]        <= low_price_q[13];
+    price_q[CandLowGap]     <= low_gap_price_q;
+    price_q[CandHighGap]    <= high_gap_price_q;
+    price_q[CandHigh]       <= high_price_q[13];
     for (int candidate = 0; candidate < NumCandidates; candidate++) begin
       logic [SumW:0] buy_less_sell;
       buy_less_sell = {1'b0, buy[candidate]} - {1'b0, sell[candidate]};
@@ -408,7 +387,7 @@ module crl_auction #(
   end
 
   // --------------------------------------------------------------------------
-  // Pick of the running best and four candidates, c13
+  // Pick of the running best and four candidates, c14
   // --------------------------------------------------------------------------
 
   logic   [NumEntries-1:0] entry_live;
@@ -418,28 +397,21 @@ module crl_auction #(
   tick_t  [NumEntries-1:0] entry_tick;
   price_t [NumEntries-1:0] entry_price;
 
-  assign entry_live[0]      = kept_q[13].found;
-  assign entry_volume[0]    = kept_q[13].best_volume;
-  assign entry_imbalance[0] = kept_q[13].best_imbalance;
-  assign entry_distance[0]  = best_distance_q[13];
-  assign entry_tick[0]      = kept_q[13].best_tick;
-  assign entry_price[0]     = kept_q[13].best_price;
+  assign entry_live[0]      = kept_q[14].found;
+  assign entry_volume[0]    = kept_q[14].best_volume;
+  assign entry_imbalance[0] = kept_q[14].best_imbalance;
+  assign entry_distance[0]  = best_distance_q[14];
+  assign entry_tick[0]      = kept_q[14].best_tick;
+  assign entry_price[0]     = kept_q[14].best_price;
 
   for (genvar candidate = 0; candidate < NumCandidates; candidate++) begin : gen_entry
     assign entry_live[candidate+1]      = present_q[candidate] && volume_q[candidate] != '0;
     assign entry_volume[candidate+1]    = volume_q[candidate];
     assign entry_imbalance[candidate+1] = imbalance_q[candidate];
     assign entry_distance[candidate+1]  = distance_q[candidate];
+    assign entry_tick[candidate+1]      = tick_q[candidate];
+    assign entry_price[candidate+1]     = price_q[candidate];
   end
-
-  assign entry_tick[CandLow+1]      = step_q[13].low;
-  assign entry_tick[CandLowGap+1]   = low_gap_tick_q[13];
-  assign entry_tick[CandHighGap+1]  = high_gap_tick_q[13];
-  assign entry_tick[CandHigh+1]     = step_q[13].high;
-  assign entry_price[CandLow+1]     = low_price_q[13];
-  assign entry_price[CandLowGap+1]  = low_gap_price_q;
-  assign entry_price[CandHighGap+1] = high_gap_price_q;
-  assign entry_price[CandHigh+1]    = high_price_q[13];
 
   // Every pair is compared once and in parallel, so the stage holds one level
   // of compares ahead of the select. No two entries share a tick.
@@ -475,21 +447,21 @@ module crl_auction #(
 
   always_comb begin
     result                = '0;
-    result.buy_total      = kept_q[13].buy_total;
-    result.sell_total     = kept_q[13].sell_total;
-    result.found          = kept_q[13].found;
-    result.best_tick      = kept_q[13].best_tick;
-    result.best_price     = kept_q[13].best_price;
-    result.best_volume    = kept_q[13].best_volume;
-    result.best_imbalance = kept_q[13].best_imbalance;
-    if (step_q[13].totals) begin
-      result.buy_total  = buy_total_q[13];
-      result.sell_total = sell_total_q[13];
+    result.buy_total      = kept_q[14].buy_total;
+    result.sell_total     = kept_q[14].sell_total;
+    result.found          = kept_q[14].found;
+    result.best_tick      = kept_q[14].best_tick;
+    result.best_price     = kept_q[14].best_price;
+    result.best_volume    = kept_q[14].best_volume;
+    result.best_imbalance = kept_q[14].best_imbalance;
+    if (step_q[14].totals) begin
+      result.buy_total  = buy_total_q[14];
+      result.sell_total = sell_total_q[14];
     end else begin
-      result.buy_below  = buy_below_q[13];
-      result.sell_below = sell_low_q[13];
-      result.buy_above  = buy_high_q[13];
-      result.sell_above = sell_above_q[13];
+      result.buy_below  = buy_below_q[14];
+      result.sell_below = sell_low_q[14];
+      result.buy_above  = buy_high_q[14];
+      result.sell_above = sell_above_q[14];
       result.found      = |winner;
       for (int entry = 0; entry < NumEntries; entry++) begin
         if (winner[entry]) begin
@@ -503,7 +475,7 @@ module crl_auction #(
   end
 
   // --------------------------------------------------------------------------
-  // Outputs, c14
+  // Outputs, c15
   // --------------------------------------------------------------------------
 
   // Without auctions the outputs are constant, so synthesis removes the
@@ -513,7 +485,7 @@ module crl_auction #(
       if (!rst_ni) begin
         step_valid_o <= 1'b0;
       end else begin
-        step_valid_o <= valid_q[13];
+        step_valid_o <= valid_q[14];
       end
     end
 
@@ -522,7 +494,7 @@ module crl_auction #(
     end
   end else begin : gen_no_outputs
     logic unused_result;
-    assign unused_result = ^{valid_q[13], result};
+    assign unused_result = ^{valid_q[14], result};
     assign step_valid_o  = 1'b0;
     assign ctx_o         = '0;
   end
@@ -534,8 +506,8 @@ module crl_auction #(
 `ifndef SYNTHESIS
   logic entry_expected;
 
-  assign entry_expected = valid_q[5] || valid_q[6] || (valid_q[8] && !step_q[8].single) ||
-                          (valid_q[11] && !step_q[11].single);
+  assign entry_expected = valid_q[6] || valid_q[7] || (valid_q[9] && !step_q[9].single) ||
+                          (valid_q[12] && !step_q[12].single);
 
   a_tick_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -552,7 +524,7 @@ module crl_auction #(
 
   a_entry_sides :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q[6] |-> entry_side_i != low_first_side_q);
+      valid_q[7] |-> entry_side_i != low_first_side_q);
 
   a_next_inside :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -562,12 +534,12 @@ module crl_auction #(
 
   a_sums_inside_totals :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q[13] && !step_q[13].totals |->
+      valid_q[14] && !step_q[14].totals |->
       {1'b0, result.buy_below} + {1'b0, result.buy_above} <= {1'b0, result.buy_total} &&
       {1'b0, result.sell_below} + {1'b0, result.sell_above} <= {1'b0, result.sell_total});
 
   a_one_winner :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[13] |-> $onehot0(winner));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[14] |-> $onehot0(winner));
 
   a_found_nonzero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

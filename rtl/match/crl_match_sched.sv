@@ -52,7 +52,7 @@ module crl_match_sched #(
     output logic walk_pop_o,
     output logic walk_start_o,
 
-    // Scan context of a step at c14, and steps still past c11
+    // Scan context of a step at c15, and steps still past c11
     input logic                                        scan_valid_i,
     input logic              [crl_match_pkg::CtxW-1:0] scan_ctx_i,
     input crl_pkg::crl_auction_ctx_t                   scan_auction_i,
@@ -94,9 +94,9 @@ module crl_match_sched #(
 
   // Everything that decides a pick except the head, the stall, the offer and
   // the walker is formed in the cycle before the pick cycle and registered.
-  // In that cycle ops sit only at c2, c6 and c10, and the only context writes
-  // still due are a scan step's outcome at c10 and its sums at c14. The head
-  // can advance by one entry in between, so both heads are evaluated.
+  // Ops then sit only at c2, c6 and c10. A scan step's sums land at c15, in
+  // the pick cycle, but only its c10 outcome writes fields that the pick reads.
+  // The head can advance by one entry in between, so both heads are evaluated.
   localparam int unsigned Entries = Cfg.MaxInFlight;
   localparam bit HeadFlipsBit0 = (Entries % 2 == 0) || (Entries == 1);
 
@@ -680,6 +680,12 @@ module crl_match_sched #(
   a_non_head_two_records :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       op_valid_o && !is_head[op_ctx_o] && pick != PickOffer |-> ctx_q[op_ctx_o].ops < 2'd2);
+
+  // The scan write lands after the offer's write in the same cycle and would
+  // leave the new message with the old message's auction fields
+  a_offer_not_scan_context :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      scan_valid_i && pick == PickOffer |-> pick_index != scan_ctx_i);
 `endif
 
 endmodule

@@ -17,6 +17,7 @@ module crl_match_step #(
     input crl_match_pkg::op_t op6_i,
     input crl_match_pkg::op_t op7_i,
     input crl_match_pkg::op_t op8_i,
+    input crl_match_pkg::op_t op9_i,
     input crl_match_pkg::op_t op10_i,
     input crl_match_pkg::op_t op11_i,
 
@@ -42,17 +43,16 @@ module crl_match_step #(
     output logic                                      auction_entry_valid_o,
     output crl_pkg::crl_side_e                        auction_entry_side_o,
     output logic                                      auction_entry_occupied_o,
-    output logic [crl_pkg::QtyW+crl_pkg::SlotW:0]     auction_entry_visible_o,
-    output logic [crl_pkg::QtyW+crl_pkg::SlotW:0]     auction_entry_hidden_o,
+    output logic [crl_pkg::QtyW+crl_pkg::SlotW:0]     auction_entry_quantity_o,
     output crl_pkg::crl_auction_ctx_t                 auction_ctx_o,
     output logic                 [ crl_pkg::TickW-1:0] auction_next_low_o,
     output logic                 [ crl_pkg::TickW-1:0] auction_next_high_o,
 
-    // Updated context from the auction unit at c14
+    // Updated context from the auction unit at c15
     input logic                      auction_step_valid_i,
     input crl_pkg::crl_auction_ctx_t auction_ctx_i,
 
-    // Sums and record at c14
+    // Sums at c15 and record at c14
     output logic                                       scan_valid_o,
     output logic              [crl_match_pkg::CtxW-1:0] scan_ctx_o,
     output crl_pkg::crl_auction_ctx_t                  scan_o,
@@ -79,7 +79,9 @@ module crl_match_step #(
   // ==========================================================================
 
   // Entries arrive at c5 and c6 for the low tick and at c8 and c11 for the
-  // high tick, and only one of these stages holds a step at a time.
+  // high tick, and only one of these stages holds a step at a time. They
+  // leave for the auction unit from a register, one cycle later, because the
+  // bit select of a bitmap row and the auction's sums do not fit one cycle.
   logic      entry;
   crl_side_e entry_side;
   logic      entry_occupied;
@@ -108,6 +110,40 @@ module crl_match_step #(
     end
   end
 
+  if (Cfg.EnAuction) begin : gen_entry
+    logic                 entry_q;
+    crl_side_e            entry_side_q;
+    logic                 entry_occupied_q;
+    logic      [SumW-1:0] entry_quantity_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        entry_q <= 1'b0;
+      end else begin
+        entry_q <= entry;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      entry_side_q     <= entry_side;
+      entry_occupied_q <= entry_occupied;
+      entry_quantity_q <= SumW'(level_i.visible) + SumW'(level_i.hidden);
+    end
+
+    assign auction_entry_valid_o    = entry_q;
+    assign auction_entry_side_o     = entry_side_q;
+    assign auction_entry_occupied_o = entry_occupied_q;
+    assign auction_entry_quantity_o = entry_quantity_q;
+  end else begin : gen_no_entry
+    assign auction_entry_valid_o    = 1'b0;
+    assign auction_entry_side_o     = SideBuy;
+    assign auction_entry_occupied_o = 1'b0;
+    assign auction_entry_quantity_o = '0;
+
+    logic unused_entry;
+    assign unused_entry = ^{entry, entry_side, entry_occupied};
+  end
+
   // ==========================================================================
   // Requests to the auction unit
   // ==========================================================================
@@ -126,20 +162,17 @@ module crl_match_step #(
     auction_ref_tick_o       = op3_i.dyn.ref_tick;
     auction_base_price_o     = ctx3.msg.base_price;
     auction_tick_size_o      = ctx3.msg.tick_size;
-    auction_entry_valid_o    = entry;
-    auction_entry_side_o     = entry_side;
-    auction_entry_occupied_o = entry_occupied;
-    auction_entry_visible_o  = SumW'(level_i.visible);
-    auction_entry_hidden_o   = SumW'(level_i.hidden);
     auction_next_low_o       = op10_i.low_tick;
     auction_next_high_o      = op10_i.high_tick;
   end
 
   assign step_done = auction_step_valid_i;
 
-  // The running context leaves a register loaded at c7. Nothing writes a
-  // context's sums in the pick cycle, where c7 falls, except a new message
-  // into a free context, and a context with an op at c7 is never free.
+  // The running context leaves a register loaded at c7. In the pick cycle,
+  // where c7 falls, a context's sums are written only by a new message into a
+  // free context or by a step at c15. A context with an op at c7 is never
+  // free, and the previous step of its scan wrote at least four cycles
+  // earlier, because only the head runs steps and they issue 12 cycles apart.
   if (Cfg.EnAuction) begin : gen_ctx_out
     crl_auction_ctx_t auction_ctx_q;
 
@@ -181,24 +214,24 @@ module crl_match_step #(
   end
 
   // ==========================================================================
-  // Sums and record at c14
+  // Sums at c15 and record at c14
   // ==========================================================================
 
-  logic       [14:12] tail_valid_q;
-  ctx_index_t [14:12] tail_ctx_q;
+  logic       [15:12] tail_valid_q;
+  ctx_index_t [15:12] tail_ctx_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tail_valid_q <= '0;
       tail_ctx_q   <= '0;
     end else begin
-      tail_valid_q <= {tail_valid_q[13:12], is_step(op11_i.valid, op11_i.kind)};
-      tail_ctx_q   <= {tail_ctx_q[13:12], op11_i.ctx};
+      tail_valid_q <= {tail_valid_q[14:12], is_step(op11_i.valid, op11_i.kind)};
+      tail_ctx_q   <= {tail_ctx_q[14:12], op11_i.ctx};
     end
   end
 
   assign scan_valid_o = step_done;
-  assign scan_ctx_o   = tail_ctx_q[14];
+  assign scan_ctx_o   = tail_ctx_q[15];
   assign scan_o       = auction_ctx_i;
   assign busy_o       = |tail_valid_q;
 
@@ -215,11 +248,11 @@ module crl_match_step #(
     result_o.result.instrument = ctx14.msg.instrument;
   end
 
-  assign result_valid_o = step_done;
+  assign result_valid_o = tail_valid_q[14];
 
   logic unused_fields;
-  assign unused_fields = ^{ctx3, ctx10, ctx14, op3_i, op5_i, op6_i, op7_i, op8_i, op10_i, op11_i,
-                           level_i};
+  assign unused_fields = ^{ctx3, ctx10, ctx14, op3_i, op5_i, op6_i, op7_i, op8_i, op9_i, op10_i,
+                           op11_i, level_i};
 
   // ==========================================================================
   // Assertions
@@ -227,7 +260,25 @@ module crl_match_step #(
 
 `ifndef SYNTHESIS
   a_step_tail :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) step_done == tail_valid_q[14]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) step_done == tail_valid_q[15]);
+
+  // A step loads its context at c7, so no step of the same context may still
+  // be on its way to the c15 write
+  logic step_behind;
+
+  always_comb begin
+    step_behind = (is_step(op8_i.valid, op8_i.kind) && op8_i.ctx == op7_i.ctx) ||
+                  (is_step(op9_i.valid, op9_i.kind) && op9_i.ctx == op7_i.ctx) ||
+                  (is_step(op10_i.valid, op10_i.kind) && op10_i.ctx == op7_i.ctx) ||
+                  (is_step(op11_i.valid, op11_i.kind) && op11_i.ctx == op7_i.ctx);
+    for (int stage = 12; stage <= 15; stage++) begin
+      if (tail_valid_q[stage] && tail_ctx_q[stage] == op7_i.ctx) step_behind = 1'b1;
+    end
+  end
+
+  a_steps_spaced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      is_step(op7_i.valid, op7_i.kind) |-> !step_behind);
 
   a_context_out_at_c8 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

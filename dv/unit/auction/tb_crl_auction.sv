@@ -12,7 +12,7 @@ module tb_crl_auction;
   localparam int unsigned SumW = QtyW + SlotW + 1;
   localparam int unsigned NumLanes = 3;
   localparam int unsigned MaxSpan = 40;
-  localparam int unsigned OutputCycle = 14;
+  localparam int unsigned OutputCycle = 15;
   localparam int unsigned WatchdogCycles = 4_000_000;
 
   typedef logic [SumW-1:0] sum_t;
@@ -86,8 +86,7 @@ module tb_crl_auction;
   logic                    entry_valid;
   logic                    entry_occupied;
   crl_side_e               entry_side;
-  sum_t                    entry_visible;
-  sum_t                    entry_hidden;
+  sum_t                    entry_quantity;
   crl_auction_ctx_t        ctx_in;
   tick_t                   next_low;
   tick_t                   next_high;
@@ -110,8 +109,7 @@ module tb_crl_auction;
       .entry_valid_i   (entry_valid),
       .entry_side_i    (entry_side),
       .entry_occupied_i(entry_occupied),
-      .entry_visible_i (entry_visible),
-      .entry_hidden_i  (entry_hidden),
+      .entry_quantity_i(entry_quantity),
       .ctx_i           (ctx_in),
       .next_low_i      (next_low),
       .next_high_i     (next_high),
@@ -456,8 +454,7 @@ module tb_crl_auction;
     entry_valid = 1'b0;
     entry_side = crl_side_e'($urandom_range(0, 1));
     entry_occupied = 1'($urandom());
-    entry_visible = sum_t'({$urandom(), $urandom()});
-    entry_hidden = sum_t'({$urandom(), $urandom()});
+    entry_quantity = sum_t'({$urandom(), $urandom()});
     ctx_in = random_ctx();
     next_low = tick_t'($urandom());
     next_high = tick_t'($urandom());
@@ -468,8 +465,7 @@ module tb_crl_auction;
     entry_side     = entry.side;
     entry_occupied = entry.occupied;
     if (entry.occupied) begin
-      entry_visible = sum_t'(entry.visible);
-      entry_hidden  = sum_t'(entry.hidden);
+      entry_quantity = sum_t'(entry.visible + entry.hidden);
     end
   endfunction
 
@@ -492,17 +488,15 @@ module tb_crl_auction;
           base_price = book.base;
           tick_size  = 16'(book.size);
         end
-        5: drive_entry(step.entries[0]);
-        6: drive_entry(step.entries[1]);
-        8: begin
-          ctx_in = lane_ctx[flight.lane];
-          if (step.num_entries == 4) drive_entry(step.entries[2]);
-        end
+        6: drive_entry(step.entries[0]);
+        7: drive_entry(step.entries[1]);
+        8: ctx_in = lane_ctx[flight.lane];
+        9: if (step.num_entries == 4) drive_entry(step.entries[2]);
         10: begin
           next_low  = tick_t'(step.next_low);
           next_high = tick_t'(step.next_high);
         end
-        11: if (step.num_entries == 4) drive_entry(step.entries[3]);
+        12: if (step.num_entries == 4) drive_entry(step.entries[3]);
         default: ;
       endcase
     end
