@@ -20,6 +20,8 @@ read_sdc $::env(CRL_UNIT_SDC)
 # the period. The flop is the cell that Yosys maps the wrapper's register to.
 # The reorder buffer head leaves the journal's retire head register with no
 # logic, so it is timed the same way.
+# The auction unit's level entries leave the core's entry register with no
+# logic, so they are timed the same way.
 # OpenSTA's driving cell adds only the part of the clock-to-output delay that
 # grows with the load, so the input delay holds the rest, the 69 ps of the
 # slow-corner table at its smallest load and slew.
@@ -30,6 +32,9 @@ if {$::env(CRL_UNIT_TOP) eq "crl_match"} {
   set flop_driven [get_ports -quiet {order_rdata_i* next_rdata_i* prev_rdata_i* level_rdata_i*
     bitmap_read_data_i* ffs_low_found_i ffs_low_index_i* ffs_high_found_i ffs_high_index_i*
     rob_head_i*}]
+}
+if {$::env(CRL_UNIT_TOP) eq "crl_auction"} {
+  set flop_driven [get_ports -quiet {entry_valid_i entry_side_i* entry_occupied_i entry_quantity_i*}]
 }
 
 if {[llength $flop_driven] > 0} {
