@@ -534,8 +534,9 @@ removals that leave a count above 1 run at 4.
 
 A scan step writes nothing, so its fourth level read takes its own c9, the
 level write offset of every other kind. Its offsets c3, c4, c6 and c9 then
-cover the four residues without meeting any other op. Its last entry
-arrives at c11, and the step stays in flight to c14 in the auction unit.
+cover the four residues without meeting any other op. Its last entry is
+formed at c11 and reaches the auction unit from the core's entry register
+at c12, and the step stays in flight to c15 in the auction unit.
 Scan steps of one message are 12 cycles apart, so the reorder buffer head
 never has more than three ops in flight.
 
@@ -585,8 +586,11 @@ so three contexts carry one single-op message per slot.
 
 The slot choice is prepared in the cycle before the pick cycle, so that the
 pick and ``issue_ready`` leave a few gates after registers. In that cycle
-ops sit only at c2, c6 and c10, and the only context writes still to land
-are a scan step's outcome at c10 and its sums at c14. The scheduler forms
+ops sit only at c2, c6 and c10, and the only context write still to land
+that the pick reads is a scan step's outcome at c10. A scan step's sums
+land at c15, in the pick cycle itself, and change only the auction fields
+of its context. That context holds a message with a step in flight, so an
+offer never takes it in that cycle, which an assertion checks. The scheduler forms
 each condition of the pick from that state as it will stand in the pick
 cycle and registers it. The reorder buffer head can advance by one entry in
 between, so every condition that depends on the head is formed for the
@@ -934,13 +938,34 @@ and ask bitmap rows at c2 and c4. The union of the two rows enters the low
 unit above the low tick and the high unit below the high tick at c6, each
 limited to the step's own range, and the results at c10 give the ticks of
 the next step. The auction unit (``crl_auction``) sits beside the core in
-``crl_engine`` and is connected to it by ports. It takes the step at c3,
-the entries at c5, c6, c8 and c11, the context that the previous step left
-at c8 and the next ticks at c10. It adds the entries into the sums,
-compares the step's candidates with the best so far over c12 and c13, and
-returns the new sums and best at c14, where they are written into the
-context. The step's ``ResStep`` record leaves at c15. The scan has
-two passes, both walking from the two ends:
+``crl_engine`` and is connected to it by ports. The core forms each level
+entry at c5, c6, c8 or c11 (the bitmap bit of the side and the level's
+visible plus hidden quantity) and registers it, so the entries reach the
+unit one cycle later. The register keeps the bitmap bit select and the
+quantity adder out of the cycle of the sums, and every adder of the sums
+then has two registered operands behind at most a 2:1 mux. The unit adds
+the entries into the sums, compares the step's candidates with the best so
+far over c13 and c14, and returns the new sums and best at c15, where they
+are written into the context. The step's ``ResStep`` record also leaves at
+c15. The ports of the unit carry the step at the core cycles listed below.
+
+=====================================  ==========  ===============================
+Port                                   Cycle       Carries
+=====================================  ==========  ===============================
+``step_valid_i``, ``totals_i``,        c3          step kept, pass, low and high
+``low_tick_i``, ``high_tick_i``,                   tick, reference tick, base
+``ref_valid_i``, ``ref_tick_i``,                   price and tick size
+``base_price_i``, ``tick_size_i``
+``entry_valid_i``, ``entry_side_i``,   c6, c7,     bid and ask entry of the low
+``entry_occupied_i``,                  c9, c12     tick, then of the high tick
+``entry_quantity_i``                               when it is not the low tick
+``ctx_i``                              c8          sums and best as the previous
+                                                   step left them
+``next_low_i``, ``next_high_i``        c10         ticks of the next step
+``step_valid_o``, ``ctx_o``            c15         new sums and best so far
+=====================================  ==========  ===============================
+
+The scan has two passes, both walking from the two ends:
 
 1. The totals pass adds every bid into ``buy_total`` and every ask into
    ``sell_total``.
@@ -961,9 +986,12 @@ The outcome of a step is known at its c10, so the next step is a known
 continuation 12 cycles after it. Scan steps run only while their message is
 the reorder buffer head, and a message that is not the head parks after its
 first op when a scan step comes next. A step therefore never parks or
-finishes, and it holds its context until c14, when its sums land. The
-record op comes 12 cycles after the last step and reads the sums at its c8,
-after they have landed.
+finishes, and it holds its context until c15, when its sums land. The next
+step loads the context at its c7, which is the previous step's c19, three
+cycles after the sums can be read. An assertion checks that no step of the
+same context is at c8 to c15 when a step loads it. The record op comes 12
+cycles after the last step and reads the sums at its c8, after they have
+landed.
 
 The record op emits ``ResUncross``, or ``ResIndicative`` for an indicative
 request, which ends there. The uncross price is the instrument's base price
