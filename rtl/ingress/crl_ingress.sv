@@ -399,6 +399,11 @@ module crl_ingress #(
 
   // One port is checked per cycle in turn. A frame that arrives while its
   // port is being checked marks the port, and the check result is dropped.
+  // The scan takes at least three slots, because a port scanned again
+  // before its check ends would lose the mark of a frame in between.
+  localparam int unsigned ScanSlots = (NumPorts < 3) ? 3 : NumPorts;
+  localparam int unsigned ScanBits = $clog2(ScanSlots);
+
   logic [NumPorts-1:0][63:0] last_rx_q;
   logic [NumPorts-1:0]       armed_q;
   logic [NumPorts-1:0]       touched_q;
@@ -410,10 +415,16 @@ module crl_ingress #(
   logic [         3:0]       passed_gt_q;
   logic [         3:0]       passed_eq_q;
   logic                      passed;
-  logic [PortBits-1:0]       scan_q;
+  logic [ScanBits-1:0]       scan_q;
+  logic [PortBits-1:0]       scan_port;
+  logic                      scan_valid;
+  logic [        31:0]       bound_q;
+  logic                      bound_stale_q;
   logic                      idle_on;
 
-  assign idle_on = settings_i.idle_bound_ns != '0;
+  assign scan_port = PortBits'(scan_q);
+  assign scan_valid = 32'(scan_q) < NumPorts;
+  assign idle_on = bound_q != '0;
 
   // time_i arrives late in the cycle, so it is compared with the deadline in
   // 16-bit quarters, which are combined here from flops.
@@ -426,6 +437,8 @@ module crl_ingress #(
       touched_q       <= '0;
       check_valid_q   <= '0;
       scan_q          <= '0;
+      bound_q         <= '0;
+      bound_stale_q   <= 1'b0;
       port_idle_o     <= '0;
       deadline_low_q  <= '0;
       deadline_high_q <= '0;
@@ -436,19 +449,25 @@ module crl_ingress #(
         check_port_q[stage] <= '0;
       end
     end else begin
-      scan_q           <= (32'(scan_q) == NumPorts - 1) ? '0 : scan_q + 1'b1;
+      scan_q           <= (32'(scan_q) == ScanSlots - 1) ? '0 : scan_q + 1'b1;
+
+      // A new bound drops the checks in flight, which were started with the
+      // previous one. A bound written from 0 would otherwise find every port
+      // that has received anything idle at once.
+      bound_q          <= settings_i.idle_bound_ns;
+      bound_stale_q    <= settings_i.idle_bound_ns != bound_q;
 
       // deadline = last reception + idle bound, in halves
-      check_valid_q[0] <= 1'b1;
-      check_port_q[0]  <= scan_q;
-      deadline_low_q   <= {1'b0, last_rx_q[scan_q][31:0]} + {1'b0, settings_i.idle_bound_ns};
-      deadline_high_q  <= last_rx_q[scan_q][63:32];
+      check_valid_q[0] <= scan_valid & idle_on;
+      check_port_q[0]  <= scan_port;
+      deadline_low_q   <= {1'b0, last_rx_q[scan_port][31:0]} + {1'b0, bound_q};
+      deadline_high_q  <= last_rx_q[scan_port][63:32];
 
-      check_valid_q[1] <= check_valid_q[0];
+      check_valid_q[1] <= check_valid_q[0] & ~bound_stale_q;
       check_port_q[1]  <= check_port_q[0];
       deadline_q       <= {deadline_high_q + 32'(deadline_low_q[32]), deadline_low_q[31:0]};
 
-      check_valid_q[2] <= check_valid_q[1];
+      check_valid_q[2] <= check_valid_q[1] & ~bound_stale_q;
       check_port_q[2]  <= check_port_q[1];
       for (int unsigned quarter = 0; quarter < 4; quarter++) begin
         passed_gt_q[quarter] <= time_i[quarter*16+:16] > deadline_q[quarter*16+:16];
@@ -463,9 +482,8 @@ module crl_ingress #(
         end else if (32'(scan_q) == port) begin
           touched_q[port] <= 1'b0;
         end
-        if (check_valid_q[2] && 32'(check_port_q[2]) == port && armed_q[port] &&
-            !touched_q[port] && !received[port] && idle_on &&
-            passed) begin
+        if (check_valid_q[2] && !bound_stale_q && 32'(check_port_q[2]) == port &&
+            armed_q[port] && !touched_q[port] && !received[port] && passed) begin
           port_idle_o[port] <= 1'b1;
           armed_q[port]     <= 1'b0;
         end
