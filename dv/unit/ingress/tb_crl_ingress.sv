@@ -555,6 +555,58 @@ module tb_crl_ingress #(
   end
 
   // --------------------------------------------------------------------------
+  // Idle port model
+  // --------------------------------------------------------------------------
+
+  // A port is armed by every frame it receives. Once armed, it must be found
+  // idle when it has received nothing for the bound, and not before. A bound
+  // set late applies from its write, and the check may lag by IdleSlack ns.
+  localparam int unsigned IdleSlack = TimeStep * (NumPorts + 12);
+
+  logic        [31:0] idle_bound = '0;
+  logic        [63:0] idle_bound_from = '0;
+  logic        [63:0] idle_last_rx         [NumPorts];
+  logic               idle_armed           [NumPorts];
+  int unsigned        idle_pulses          [NumPorts];
+
+  always @(posedge clk) begin
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      logic [63:0] due;
+      due = idle_last_rx[port] + 64'(idle_bound);
+      if (due < idle_bound_from) due = idle_bound_from;
+      if (!rst_n) begin
+        idle_armed[port]  = 1'b0;
+        idle_pulses[port] = 0;
+      end else if (port_idle[port]) begin
+        idle_pulses[port]++;
+        if (!idle_armed[port] || idle_bound == '0 ||
+            now_ns < idle_last_rx[port] + 64'(idle_bound)) begin
+          $error("idle: port %0d found idle at %0d, last frame at %0d, bound %0d, armed %0b", port,
+                 now_ns, idle_last_rx[port], idle_bound, idle_armed[port]);
+          errors++;
+        end
+        idle_armed[port] = 1'b0;
+      end else if (idle_armed[port] && idle_bound != '0 && now_ns > due + 64'(IdleSlack)) begin
+        $error("idle: port %0d not found idle by %0d, last frame at %0d, bound %0d", port, now_ns,
+               idle_last_rx[port], idle_bound);
+        errors++;
+        idle_armed[port] = 1'b0;
+      end
+      if (rst_n && rx_req[port].tvalid && rx_rsp[port].tready && rx_req[port].tlast) begin
+        idle_armed[port]   = 1'b1;
+        idle_last_rx[port] = now_ns;
+      end
+    end
+  end
+
+  task automatic set_idle_bound(logic [31:0] bound);
+    @(negedge clk);
+    settings.idle_bound_ns = bound;
+    idle_bound             = bound;
+    idle_bound_from        = now_ns;
+  endtask
+
+  // --------------------------------------------------------------------------
   // Session definitions and other control inputs
   // --------------------------------------------------------------------------
 
@@ -867,7 +919,7 @@ module tb_crl_ingress #(
 
   task automatic test_idle_ports();
     int unsigned pulses[NumPorts];
-    settings.idle_bound_ns = 32'd2000;
+    set_idle_bound(32'd2000);
     define_all();
     for (int unsigned port = 0; port < NumPorts; port += 2) begin
       send_frame(port, make_frame(MsgHeartbeat, 0, 0, next_stamp(port)));
@@ -883,7 +935,55 @@ module tb_crl_ingress #(
         errors++;
       end
     end
-    settings.idle_bound_ns = '0;
+    set_idle_bound('0);
+  endtask
+
+  // Heartbeats every 40 cycles on the given ports
+  task automatic idle_heartbeats(logic [NumPorts-1:0] ports, int unsigned cycles);
+    for (int unsigned count = 0; count < cycles; count++) begin
+      @(negedge clk);
+      if (count % 40 != 0) continue;
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        if (ports[port]) send_frame(port, make_frame(MsgHeartbeat, 0, 0, next_stamp(port)));
+      end
+    end
+  endtask
+
+  // Pulses per port since the last call, against the expected set
+  task automatic idle_expect(string phase, logic [NumPorts-1:0] ports);
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      if (idle_pulses[port] != 32'(ports[port])) begin
+        $error("idle %s: port %0d found idle %0d times, expected %0d", phase, port,
+               idle_pulses[port], ports[port]);
+        errors++;
+      end
+      idle_pulses[port] = 0;
+    end
+  endtask
+
+  // The bound is written while every port sends heartbeats, so no port may
+  // be found idle. The odd ports then fall silent, and each sends one more
+  // heartbeat after it has been found idle.
+  task automatic test_idle_bound_write();
+    logic [NumPorts-1:0] odd;
+    for (int unsigned port = 0; port < NumPorts; port++) odd[port] = port % 2 == 1;
+    idle_heartbeats('1, 600);
+    set_idle_bound(32'd2000);
+    idle_heartbeats('1, 3000);
+    idle_expect("with heartbeats", '0);
+
+    idle_heartbeats(~odd, 1500);
+    idle_expect("odd ports silent", odd);
+
+    for (int unsigned port = 1; port < NumPorts; port += 2) begin
+      send_frame(port, make_frame(MsgHeartbeat, 0, 0, next_stamp(port)));
+    end
+    idle_heartbeats(~odd, 1500);
+    idle_expect("odd ports back once", odd);
+
+    set_idle_bound('0);
+    idle_heartbeats('0, 1500);
+    idle_expect("bound off", '0);
   endtask
 
   task automatic test_replay();
@@ -1110,17 +1210,18 @@ module tb_crl_ingress #(
     end
 
     case (test_name)
-      "random":        test_random(4000);
-      "field_checks":  test_field_checks();
-      "sequence":      test_sequence();
-      "throttle":      test_throttle();
-      "session_down":  test_session_down();
-      "idle_ports":    test_idle_ports();
-      "replay":        test_replay();
-      "rate":          test_rate();
-      "define_reject": test_define_reject();
-      "replay_down":   test_replay_down();
-      "reset":         test_reset();
+      "random":           test_random(4000);
+      "field_checks":     test_field_checks();
+      "sequence":         test_sequence();
+      "throttle":         test_throttle();
+      "session_down":     test_session_down();
+      "idle_ports":       test_idle_ports();
+      "idle_bound_write": test_idle_bound_write();
+      "replay":           test_replay();
+      "rate":             test_rate();
+      "define_reject":    test_define_reject();
+      "replay_down":      test_replay_down();
+      "reset":            test_reset();
       default: begin
         $error("unknown test %s", test_name);
         errors++;
