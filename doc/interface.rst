@@ -371,7 +371,9 @@ when ``RegIdleBound`` is nonzero and the port, having received a frame or
 heartbeat, then receives nothing for that many ns. Each session that is
 still enabled is disabled and gets the same sequenced message as for a
 session-down frame, stamped with its port's latest accepted timestamp. A
-session that is already disabled gets nothing.
+heartbeat that passes checks 1, 3 and 4 is accepted and counts here, so the
+stamp can be that of a heartbeat received after the port's last sequenced
+frame. A session that is already disabled gets nothing.
 
 6.2 Sequencing
 --------------
