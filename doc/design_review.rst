@@ -511,10 +511,14 @@ README's known issues.
      - The last level entry of a scan step went through two 51-bit adders
        in series at c11 (2,081 ps).
      - medium
-     - The visible and hidden quantities enter the running sums through a
-       carry-save row, one carry chain (1,673 ps by the same mapping).
-     - auction_scan_random, auction_gap_price, top_auction_uncross
-     - covered, passes
+     - The core registers each level entry in the cycle that forms it (c5,
+       c6, c8, c11), with visible plus hidden as one quantity, and the
+       auction unit takes it one cycle later, with its context write at
+       c15. Every adder of the sums has two registered operands behind at
+       most a 2:1 mux, and the carry-save rows are gone (section 7).
+     - auction_scan_random, auction_gap_price, book_auction_uncross,
+       top_uncross_four_sums, ``syn/run unit auction``
+     - fixed in the unit run (XXC3)
    * - C4
      - Several book RAM addresses come through more than a register and one
        2:1 mux: the level entry address through the follower tick choice,
@@ -828,3 +832,100 @@ top-level soak tests, and D1 by reading the account stage.
        field, with the sum fields replaced.
      - every book and top-level test
      - fixed
+
+7 Auction Entry Register and Probe Findings
+===========================================
+
+The full-size synthesis failed in the auction unit on a path from the
+core's stage registers through the bit select of a bitmap row, the level
+total adder and a three-input adder into the scan sums. The plan registers
+the level entry in the core and moves every consumer in the auction unit
+one cycle later, so the scan sums, the pick and the context write of a
+step land at c13, c14 and c15, while the step record still leaves at c15
+and no RAM offset moves. A reviewer with the requirements, the plan and
+the RTL worked steps, the last totals step and the first evaluation step,
+steps of one context 12 cycles apart, a head step beside other
+instruments' ops, reset, and the lean, minimum-range and large builds.
+Every case held, and rows E1 to E5 are the findings on the plan itself.
+Rows V3 and V4 were found by the black-box probe tests of the top level.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 36 8 31 14 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - E1
+     - The plan gave the auction's entry inputs the flop delay only in the
+       unit run, so a layout of the auction unit alone, with 40 % of the
+       period on every input, would fail at -95 ps on the entry adder.
+     - medium
+     - The layout constraints give the four entry inputs the flop delay
+       when the auction unit is the design, with the reason in the SDC.
+     - ``syn/run unit auction`` (the auction unit has not been laid out)
+     - covered, passes
+   * - E2
+     - The plan's test list left out the uncross behind a sweep (row T7),
+       whose sums now land in the pick cycle, and the lean build's wiring.
+       No minimum-range test puts an instrument into call.
+     - medium
+     - top_uncross_behind_sweep, its default-build row, book_state_cross_lean
+       and top_smoke_lean were run. The minimum-range scan is listed in the
+       README's known issues.
+     - top_uncross_behind_sweep(_default), top_smoke_lean
+     - covered, passes. The minimum-range scan is not covered yet, because
+       no minimum-range test puts an instrument into call
+   * - E3
+     - The planned step spacing check looked only at the tail stages, so a
+       step of the same context 4 cycles behind would load its context
+       before the earlier step's sums landed, unchecked.
+     - minor
+     - ``a_steps_spaced`` checks c8 to c15, and a copy with the check
+       widened to c19 fires.
+     - book_auction_uncross, book_auction_random
+     - covered, passes
+   * - E4
+     - Comments on the c14 scan context and the pick-cycle rule of c7 would
+       have become false, and the scheduler had no check that an offer
+       never takes the context of the c15 scan write.
+     - minor
+     - Comments corrected, and ``a_offer_not_scan_context`` added.
+     - top_random_auction_8inst
+     - covered, passes
+   * - E5
+     - The plan's prototype predated the fill counter change, so its test
+       results were taken against older checks.
+     - minor
+     - The change was built again on the current sources and every test
+       of the plan was run there.
+     - the auction tests named in E2 and C3
+     - covered, passes
+   * - V3
+     - With ports sending heartbeats, a write of ``RegIdleBound`` from 0
+       found every armed port idle within 3 cycles and disconnected all its
+       sessions, because the checks in flight had taken their deadline with
+       the old bound of 0. At 2 ports, a port that returned after an idle
+       disconnect was found idle again at once, because the scan came back
+       to it before its check ended and cleared the mark of its frame.
+     - serious
+     - A change of the bound drops the checks in flight, the bound is
+       registered with each check, and the scan takes at least three slots.
+     - ingress_idle_write, ingress_idle_write_small,
+       probe_link_idle_heartbeat, probe_link_idle_cod
+     - covered, passes
+   * - V4
+     - An indicative request for a removed or out-of-range instrument was
+       rejected with ``RsnBadInstrument`` by the design and answered with
+       ``ResNone`` by the top-level model, and the interface named
+       neither.
+     - minor
+     - Corella-ME Interface, section 6.3, rejects every instrument admin
+       message for an undefined instrument before any other check, and the
+       model follows it.
+     - probe_indicative_undefined, probe_admin_edges
+     - covered, passes
+
