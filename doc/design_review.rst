@@ -518,7 +518,8 @@ README's known issues.
        most a 2:1 mux, and the carry-save rows are gone (section 7).
      - auction_scan_random, auction_gap_price, book_auction_uncross,
        top_uncross_four_sums, ``syn/run unit auction``
-     - fixed in the unit run (XXC3)
+     - fixed in the unit run: ``syn/run unit auction`` gives +265.8 ps,
+       and the core's entry register is timed by ``syn/run unit match``
    * - C4
      - Several book RAM addresses come through more than a register and one
        2:1 mux: the level entry address through the follower tick choice,
