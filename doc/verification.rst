@@ -557,6 +557,15 @@ V1 and V2. The soaks leave out port failure by output timeout, the idle
 bound, the indicative timer and an outputs-on replay after a reset in
 traffic.
 
+The probe tests of ``probe_book.list`` and ``probe_link.list`` were written
+from the interface and the top-level ports only, each aimed at a
+combination that the directed and soak tests do not make. Each was shown
+to fail on a copy of the model or the bench with one rule broken. They
+found the idle bound fault of design review row V3 and the undefined
+instrument rule of row V4. They leave out a cancel-on-disconnect request
+written while another is pending, counters past 2^32 and a replay range
+that wraps the ring.
+
 7 Mutants
 =========
 
