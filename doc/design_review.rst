@@ -496,8 +496,8 @@ README's known issues.
      - every book and top-level test (behaviour), ``syn/run unit match``
        (timing)
      - fixed in the unit run: ``syn/run unit match`` on this release
-       gives +239.5 ps register to register and +251.8 ps from the RAM
-       read-data flops, and passes at +45.4 ps. No full-size run of this
+       gives +238.3 ps register to register and +273.5 ps from the RAM
+       read-data flops, and passes at +103.6 ps. No full-size run of this
        release exists, and the last one failed at -122 ps in match
    * - C2
      - The search masks ahead of the find-first-set were formed as a

@@ -6,6 +6,9 @@ timestamped gateway ports are merged by a fair sequencer, orders are matched
 in per-instrument price ladders backed by a 65,536-order pool, and every input
 and result is written to a journal ring in host memory.
 
+This is release 1.0. Every feature below works at the top level, and the
+timing at 533 MHz is not yet closed at full size (see Known issues).
+
 ## Block diagram
 
 ```
@@ -33,9 +36,11 @@ The items below run at the top level and are checked by the testbench
 against its reference model.
 
 - Gateway frame checks, per-session sequence numbers (duplicates dropped, gaps
-  rejected), token-bucket throttles, heartbeats, a future-timestamp bound,
-  and session-down with cancel-on-disconnect. Every disconnect enters the
-  sequenced stream, as a session mass cancel or a session-down message.
+  rejected), session definitions applied at ingress no later than their
+  journal record, token-bucket throttles, heartbeats, a future-timestamp bound,
+  and session-down with cancel-on-disconnect, also for a failed port and a
+  port idle past its bound. Every disconnect enters the sequenced stream, as
+  a session mass cancel or a session-down message.
 - Fair sequencer: watermarks, skew window 0 to 10 us, late frames raised and
   flagged, rotating tie rank, pipelined merge tree, global sequence number.
 - Front pipeline: tick and lot conversion without a divider, quantity limits,
@@ -48,8 +53,10 @@ against its reference model.
   entries and bitmap rows read with two cycles of latency in every build,
   every RAM access at a fixed offset from issue, continuation and
   speculative continuation, bypasses by address, credits, park and resume.
-  The c8 stage forms the book write data and the outcome, and a c9 stage the
-  progress sums and the result record. Every address, request and write
+  A c7 stage prepares the pre-scan and level terms, the c8 stage forms the
+  book write data and the outcome, and a c9 stage the progress sums and the
+  result record. The slot choice is prepared in the cycle before each pick
+  for both possible reorder buffer heads. Every address, request and write
   data of the core's RAM ports leaves a register loaded one cycle ahead.
   The auction's scan steps and uncross fills are ops of the same pipeline,
   and the auction unit holds the scan step datapath. Limit, market, IOC, FOK and minimum quantity with
@@ -58,7 +65,9 @@ against its reference model.
   any write), session mass cancel through a walker of the session list
   that visits one entry every 2 cycles on two-cycle session-list arrays,
   instrument mass cancel as a sweep, trading states and halts, the auction
-  uncross and indicative price and volume. Every tick of the crossed range
+  uncross and indicative price and volume. A book crosses only in call:
+  pre-open refuses a price that would cross, and every change out of call
+  runs the uncross first. Every tick of the crossed range
   is an uncross candidate, and the uncross executes its volume as a sweep
   down the bids and a sweep up the asks, one resting order per fill, with
   icebergs refilled to the tail. Level counts and totals and the auction
@@ -101,7 +110,7 @@ the small corner, the default build and the large corner.
 | Session mass cancel of one instrument, one or three orders of another instrument between cancelled ones | 4 cycles per visited order | 2.00 (4.00 and 8.00 per cancelled order) | book_mass_session_gap1, book_mass_session_gap3 |
 | Instrument mass cancel | 4 cycles per order | 4.00 (three builds) | top_mass_cancel_inst_rate, _default, _large |
 | Instrument mass cancel over lone icebergs | 4 cycles per order | 4.00 (small, default) | top_mass_cancel_icebergs_rate, _default |
-| Auction scan step | none (the requirements give no auction figure) | 12.00 (three builds) | top_auction_rate_check, _default, _large |
+| Auction scan step | none (the requirements give no auction figure) | 12.00 (small), 12.08 (default), 11.92 (large) | top_auction_rate_check, _default, _large |
 | Uncross fill, each side | 4 cycles per fill | 4.00 (three builds), and the switch between the sides takes 12 cycles | top_auction_rate_check, _default, _large |
 | Op slot use beside 4-step auction scans on another instrument | every slot | 0.94 (small, default), 0.98 (large), missed; 1.00 with the traffic alone | top_scan_slot_use, _default, _large (known failing) |
 | Sequencer release at 17 and 33 inputs | 4 cycles per release | 2.83 and 2.93 | seq_release_rate_17, seq_release_rate_33 |
@@ -116,43 +125,44 @@ modules, and then times the netlist with its own OpenROAD script: it counts
 cells per unit, buffers the high-fanout nets with
 `repair_design -pre_placement`, and reports the worst setup slack per unit on
 data pins and macro inputs at the slow corner, at 1,876 ps. No cell is
-placed, so wires have zero length. Its last complete run was made on the
-two-cycle core before the timing changes of the core, the order pool and
-the dispatcher described below. Synthesis took 1 h 43 min (2.6 GB peak) and
-the timing script 26 min (6.6 GB peak). It ended with 1,076,666 standard
-cells, 144,704 buffers added by the repair, and 1,634 fakeram and
-fakeregfile macros of 3,553,368 um2, with no slew, capacitance or fanout
-violation left, and `make synth` failed on the three negative slacks of the
-table. A later run was stopped after 70 minutes of synthesis, because the
-machine was shared with other builds and the run could not finish in the
-time at hand, so no full-size figure exists for the current RTL. The only
-array over 4,096 bits in flops is the reorder buffer's stored results
-(Corella-ME Architecture, section 5).
+placed, so wires have zero length. Its last run was made on the RTL with
+the c9 stage, the registered RAM ports of the core, the registered take of
+the dispatcher and the two-cycle session lists, but before the c7 stage,
+the early slot choice and the registered auction context of this release.
+Synthesis took 1 h 25 min (2.7 GB peak) and the timing script 24 min
+(6.7 GB peak). It ended with 1,075,286 cells after synthesis, 144,715
+buffers added by the repair and 1,633 fakeram and fakeregfile macros of
+3,553,266 um2, with no slew, capacitance or fanout violation left, and
+`make synth` failed on the two negative slacks of the table. The arrays
+over 4,096 bits in flops are the reorder buffer's stored results and the
+core's stage registers.
 
 | Unit | Cells | Area (um2) | Macros | Worst slack (ps) | Failing endpoints |
 |---|---|---|---|---|---|
-| ingress | 149,954 | 21,164 | 13 | +60 | 0 |
-| sequencer | 285,751 | 40,594 | 0 | +564 | 0 |
-| risk | 65,127 | 9,335 | 24 | +219 | 0 |
-| instrument | 5,248 | 781 | 10 | +147 | 0 |
-| dispatch | 18,794 | 2,892 | 25 | -112 | 1,146 |
-| match | 162,875 | 23,481 | 2 | -1,038 | 3,971 |
-| order pool | 88,407 | 9,273 | 872 | +255 | 0 |
-| ladder | 52,967 | 4,972 | 644 | -1,154 | 138 |
-| auction (old evaluator, inputs tied off) | 18,142 | 2,513 | 0 | +590 | 0 |
-| journal | 166,593 | 22,003 | 2 | +108 | 0 |
-| report | 168,632 | 22,746 | 18 | +404 | 0 |
-| control | 38,797 | 5,576 | 24 | +94 | 0 |
-| engine glue | 83 | 8 | 0 | +553 | 0 |
+| ingress | 149,259 | 21,112 | 13 | +87 | 0 |
+| sequencer | 285,950 | 40,613 | 0 | +543 | 0 |
+| risk | 65,601 | 9,395 | 24 | +262 | 0 |
+| instrument | 5,247 | 781 | 10 | +976 | 0 |
+| dispatch | 18,978 | 2,911 | 24 | +469 | 0 |
+| match | 144,688 | 20,148 | 2 | -122 | 96 |
+| order pool | 90,080 | 9,619 | 872 | +536 | 0 |
+| ladder | 52,879 | 4,963 | 644 | +756 | 0 |
+| auction | 32,629 | 5,255 | 0 | -396 | 146 |
+| journal | 166,549 | 21,996 | 2 | +289 | 0 |
+| report | 167,279 | 22,734 | 18 | +499 | 0 |
+| control | 40,779 | 5,867 | 24 | +310 | 0 |
+| engine glue | 83 | 8 | 0 | +1,323 | 0 |
 
-The three failing units failed on paths of the matching core: the c8 fill
-arithmetic, the search mask in front of the find-first-set, and the path
-from the core's stage registers through the issue handshake into the
-dispatcher. Since then the search mask became one compare per bit, the c8
-arithmetic was made parallel and then split over c8 and a new c9 stage,
-every RAM address and write data of the core leaves a register, the
-dispatcher registers its take of the issue offer, and the session lists
-moved to two-cycle arrays.
+The worst match path ran from the registered c8 row select through the
+c8 datapath into the c9 stage registers, the path of design review rows C1
+and B2 that the c7 stage of this release shortens. No full-size run has
+been made of this release's RTL. The worst
+auction path ran from the core's stage registers through the bit select of
+a bitmap row and the level-total adder into the scan sums, and this release
+registers the level entry in the core between the two (design review row
+C3). The run before it, on the two-cycle core before
+the timing changes, had failed at -1,038 ps in match, -1,154 ps in the
+ladder and -112 ps in the dispatcher.
 
 `syn/run synth min` ran the same steps on the minimum-range build, on the
 RTL before the timing changes of the core, the order pool and the
@@ -168,10 +178,13 @@ corner was not synthesized.
 Units were also measured one at a time with `syn/run unit NAME`, which maps
 the unit alone with Yosys and ABC on the slow-corner Liberty and times it
 with OpenSTA. Ports take 40 % of the period as input and output delay,
-except the read data of the core's RAMs and find-first-set units, which
-start at their flop with 69 ps and a flop driver, and the ladder's request
-inputs, which come from the core's flops. The table gives the worst setup
-slack before and after the fixes.
+except the read data of the core's RAMs and find-first-set units and the
+reorder buffer head, which start at their flop with 69 ps and a flop
+driver, the ladder's request inputs, which come from the core's flops, and
+the auction's level entry inputs, which leave the core's entry register
+(69 ps, and syn/crl_constraints.sdc gives them the same delay when the
+auction unit is laid out alone).
+The table gives the worst setup slack before and after the timing changes.
 
 | Unit | Before (ps) | After (ps) |
 |---|---|---|
@@ -182,19 +195,19 @@ slack before and after the fixes.
 | crl_mul32 (four stages) | -168.9 | +84.3 |
 | dispatch | +324.0 | +613.6 |
 | ladder | not measured | +726.2 |
-| match | -487.8 | -497.6 |
+| match | -487.8 | +103.6 |
+| auction | -183.0 | +265.8 |
 
-The match figures split as follows. Before the c8 split and the registered
-ports, the core gave +83.1 ps between registers, +200.9 ps from the RAM
-read-data flops and -487.8 ps to `issue_ready_o`. After them it gives
--96.0 ps between registers (from the order row through the used-up and
-pre-scan compares and the next-kind choice into a context register),
--75.1 ps from the RAM read-data flops, -353.9 ps from the instrument row
-read data (still at 40 %), -497.6 ps to `issue_ready_o` and -422.7 ps to
-`auction_ctx_o`, and it ends with `FAIL crl_match worst setup slack
--497.6 ps`. A run on nearly the same RTL gave +160.2 ps between registers,
-so the mapping moves by about 250 ps from run to run at this depth.
-`issue_ready_o` now ends in one flop of the dispatcher after one gate.
+On this release `syn/run unit match` gives +238.3 ps between registers,
++273.5 ps from the RAM read-data flops, +238.6 ps from the instrument row
+read data (at 40 %), +195.9 ps to `issue_ready_o` and +190.5 ps to the
+session-list read request (both from inputs at 40 %), and +103.6 ps from
+the other inputs at 40 % (`result_stall_i` into the scheduler's
+contexts), and passes. A run of the RTL before the auction entry register
+gave +45.4 ps on the same path, and, before the reorder buffer head was
+timed from its flop, -63.2 ps from that port at the 40 % budget. The
+mapping moves by tens to hundreds of picoseconds from run to run at this
+logic depth, so these margins are thin.
 
 ## Running the checks
 
@@ -221,13 +234,16 @@ scripts/coverage_exclusions.txt, and the cover points are listed in the
 Corella-ME Verification document, section 8.
 
 `make formal` runs the SymbiYosys proofs at small sizes. The release order
-of the sequencer is proved in parts by k-induction of length 2: each of the
-three port queues and the merge node keep a slot contract, and the idle
-inputs of the ports never fall. The assembled sequencer is also checked to
-depth 16, and two links between the parts are argued from the RTL
-(Corella-ME Verification, section 3). The reorder buffer's order is proved
-by k-induction of length 2, and the free list, the scoreboard, the
-next-link port of the order pool and the dispatcher are full proofs.
+of the sequencer is proved in parts by k-induction: each of the three port
+queues and the merge node keep a slot contract, the idle inputs of the
+ports never fall, a merge node moves the port field with the stamp and rank
+it takes, and each root pop is released once and in order. Only the wiring
+of the tree is read from the RTL, and the assembled sequencer is also
+checked to depth 16 (Corella-ME Verification, section 3). The reorder
+buffer's order and the bound of the ingress retire queue are proved by
+k-induction, and the free list, the scoreboard, the next-link port of the
+order pool and the dispatcher, with its rule that nothing is offered while
+a barrier runs, are full proofs.
 
 `make mutants-ci` runs the mutant rows of the units listed in
 dv/mutants/ci_units.txt, each against its named test, and ends with
@@ -242,13 +258,13 @@ with its reason in dv/mutants/waivers.txt.
 
 `.ci/run` installs what is missing (ccache included), runs the six targets,
 prints the wall and CPU time of each and of the whole run, and closes with
-one line that adds up their counts. A clean-clone run of `.ci/run` with an
-empty HOME on an 8-core machine ended with `503 passed, 0 failed` in
-27 minutes 29 seconds and 191 CPU-minutes (CPU seconds: `make test` 8,573,
-`make mutants-ci` 1,239, `make formal` 1,121, `make elab` 439, `make lint`
-72, `make coverage` 8). In that run `make coverage` measured 99.8 % of lines
-(2,587 of 2,591) and 98.7 % of branches (1,224 of 1,240) over the default
-and lean builds, with all 198 cover points hit.
+one line that adds up their counts. The book and auction benches are
+compiled at -O1 (the one oversized coroutine file at -O0), and seven
+builds whose data adds nothing to the coverage figures are compiled
+without counters. A clean-clone run of `.ci/run` with an empty HOME on an
+8-core machine ended with XXCILINE in XXCIWALL and XXCICPU CPU-minutes (CPU
+seconds: XXCITARGETS). In that run `make coverage` measured XXCOV over the
+default and lean builds, with all 198 cover points hit.
 
 Outside CI: `make model` runs the two Murphi protocol models (needs rumur),
 `make mutants` runs and records every row of the mutant table, and
@@ -262,81 +278,117 @@ syn/crl_pnr.mk and syn/crl_constraints.sdc at 1,876 ps and checks the slow
 (WC) and fast (BC) corners. The minimum-range build has 414,814 standard
 cells after synthesis, so each of its twelve units is laid out alone with
 the same config and constraints, and the 77 cells of engine glue are not
-laid out. `syn/run pnr` fails unless every unit has non-negative setup and
-hold slack at both corners, recovery and removal checks on rst_ni at both
+laid out. `make pnr UNITS='ladder instrument'` lays out only the named
+units, each in its own folder, and ends with one line per unit and a
+closing verdict. A unit fails unless it has non-negative setup and hold
+slack at both corners, recovery and removal checks on rst_ni at both
 corners with non-negative slack, a delay on every port, every signal net
 routed and no router violation. Reset recovery and removal are timed from
-clock tree synthesis on. `make pnr` has not been run on this build.
+clock tree synthesis on. The table below gives the units laid out so far,
+the ladder and the instrument unit on 2 cores, and the dispatcher and
+control on 3.
 
-`make netlist-test` runs top_min_random (seed 1) in Verilator on the netlist
-of `syn/run synth min`, with every cell replaced by its Liberty function,
-the macros modelled by syn/crl_fakeram_models.sv, and an RTL engine beside
-the netlist whose outputs are compared every cycle. `make netlist-reset`
-starts the same netlist from unknown state in Icarus with the ASAP7 cell
-models and checks that every valid, ready, pready, pslverr and irq output is
-known from the release of reset through the initialization walk and 64
-cycles after it. It passed on
-the netlist of the RTL before the timing changes (1,088 cycles).
-`make netlist-test` did not finish: Verilator had not built the 415,000-cell
-netlist after 14 minutes at 5.3 GB.
+| Unit | Cells | Macros | Setup WC / BC (ps) | Hold WC / BC (ps) | Recovery / removal WC (ps) | Nets routed | Router violations | Wall |
+|---|---|---|---|---|---|---|---|---|
+| ladder | 3,129 | 3 | +556.2 / +855.9 | +44.3 / +30.7 | +1,083.8 / +75.4 | 2,970 of 2,970 | 0 | 59 min |
+| instrument | 5,426 | 0 | +541.8 / +846.2 | +60.6 / +28.1 | +1,020.3 / +100.4 | 5,124 of 5,124 | 0 | 62 min |
+| dispatch | 10,517 | 0 | +507.4 / +791.9 | +80.5 / +35.9 | +1,043.6 / +107.0 | 10,768 of 10,768 | 0 | 52 min |
+| control | 21,148 | 0 | +29.0 / +195.7 | +69.8 / +31.1 | +73.5 / +102.7 | 20,050 of 20,050 | 0 | 79 min |
+`make netlist-test UNIT=name` runs top_min_random (seed 1) in Verilator
+with the unit's routed netlist in place of its RTL inside a copy of
+crl_engine, every cell replaced by its Liberty function and the macros
+modelled by syn/crl_fakeram_models.sv, and with an RTL engine beside it
+whose outputs are compared every cycle. `make netlist-reset UNIT=name`
+starts the unit's routed netlist from unknown state in Icarus with the
+ASAP7 cell models and checks that its control outputs
+(dv/netlist/crl_unit_controls.txt) are known for 1,088 cycles after reset.
+Both passed on the routed ladder, instrument, dispatch and control
+netlists. Without UNIT
+both targets take the whole-build netlist of `syn/run synth min`, on which
+`make netlist-reset` passed before the timing changes and
+`make netlist-test` did not finish its Verilator build.
 
 ## Known issues
 
 Each line below is a missed target, a feature not yet built, a failing test or
 a weakness found by review, with its reason.
 
+- Timing at 533 MHz is not closed at full size. The last `make synth`, on
+  the RTL before this release's c7 stage, early slot choice, registered
+  auction context and auction entry register, failed in match (-122 ps)
+  and auction (-396 ps), and no full-size run of this release's RTL
+  exists. On this release `syn/run unit match` passes at +103.6 ps and
+  `syn/run unit auction` at +265.8 ps, timed before placement with zero
+  wire length and with the ports of each unit as budgets. The match
+  margin is within the run-to-run spread of the mapping seen at this
+  logic depth (up to about 250 ps). These are the best figures of two attempts
+  at the clock.
+- `make pnr` has passed on the ladder, instrument, dispatch and control
+  units of the minimum-range build. A layout of the order pool was stopped
+  in macro placement after 30 minutes to free the machine for CI. The
+  other units have not been laid out, and match, journal and risk are past
+  what routes in the memory of this machine. Paths between units are timed only as 40 % port budgets,
+  and the engine glue is not laid out. The small corner was not
+  synthesized, and the minimum-range synthesis predates the timing changes.
+  The control unit closes setup at the slow corner by +29.0 ps.
+- The netlist checks run one unit's routed netlist inside the RTL engine
+  (`make netlist-test UNIT=name`) and from unknown state in Icarus
+  (`make netlist-reset UNIT=name`), on one test and one seed, as a
+  zero-delay simulation with every unit input held at zero for the reset
+  check. The whole-build `make netlist-test` does not finish on the
+  415,000-cell netlist.
+- Beside 4-step auction scans spaced apart on one instrument, 0.94 of the
+  op slots are used at a window of 16 messages (small, default) and 0.98 at
+  32 (large), against every slot (top_scan_slot_use, _default, _large, known
+  failing). The first op of an auction message emits no result record, so
+  the test counts its slot as idle, and at a window of 16 the scan holds
+  the reorder buffer head for about 19 slots while the traffic fills the
+  other 15 entries, so the sequencer stops and the first new offer comes
+  16 cycles after the scan retires. With scans back to back the figure is
+  0.37 to 0.57 and is printed only.
+- The switch from the buy sweep to the sell sweep of an uncross costs a
+  fixed 12 cycles, because the first sell fill is a known continuation of
+  the last buy fill.
 - A session mass cancel of one instrument takes 2(k + 1) cycles per
   cancelled order when k orders of other instruments lie between two
   cancelled ones in the session's list (4.00 at k = 1, 8.00 at k = 3,
   book_mass_session_gap1 and book_mass_session_gap3), because the walker
   visits one entry every 2 cycles on the two-cycle session-list arrays. The
   target counts visited orders, 2.00 cycles each.
-- book_session_cancel_pairs (seed 1) is listed as known failing. On the
-  merged core and dispatcher timing it no longer makes the hazard it
-  exists for, two session-list passes of which the second reads the next
-  link that the first writes, although the lists it checks are correct.
-- Beside 4-step auction scans spaced apart on one instrument, 0.94 of the
-  op slots are used at a window of 16 messages and 0.98 at 32, against every
-  slot, while the same single-op traffic alone uses every slot
-  (top_scan_slot_use, _default, _large, known failing). About three slots
-  of each scan period stay idle. Which slots idle cannot be seen from the
-  ports, and the cause is not yet found. With scans back to back the
-  figure is 0.37 to 0.57 and is printed only.
-- The switch from the buy sweep to the sell sweep of an uncross costs a
-  fixed 12 cycles, because the first sell fill is a known continuation of
-  the last buy fill.
-- Timing at 533 MHz is not closed. The last complete full-size
-  `make synth` was made before the timing changes of this release and
-  failed on match (-1,038 ps), ladder (-1,154 ps) and dispatch (-112 ps).
-  On the current RTL, `syn/run unit match` fails at -96 ps between
-  registers on the c8 path from the order row through the pre-scan and
-  used-up compares into the context (design review, rows C1 and B2),
-  -497.6 ps on the path from `rob_head_i` through the slot choice to
-  `issue_ready_o`, and -422.7 ps to `auction_ctx_o` against a 40 % output
-  budget. `syn/run unit dispatch` (+613.6 ps) and `syn/run unit ladder`
-  (+726.2 ps) pass. The timing was read before placement with zero wire
-  length, and the order pool's free FIFO uses fakeregfile_128x64 macros
-  with 47 of 64 bits unused.
-- At 2,048 ticks the follower's level tick passes one AND-OR level after its
-  registers, and the session-list next address (four sources) and list-row
-  write data pass more than a register and one 2:1 mux.
-- The dispatcher still takes the finish, park and book-idle signals of the
-  matching core combinationally into its state.
-- Release to the first report beat grew from 33 to 36 cycles at the small
-  corner with the c9 stage, against the one cycle the stage adds. The other
-  two cycles were not traced. The target of 48 is met.
-- Three assertions cannot fail as written (the core's search select and the
-  walker's two read-phase checks), and the planned check that no walker
-  read meets a list pass writing the same next link is missing (design
-  review, rows B3 to B5).
-- `make pnr` has not been run. The match (88,347 cells), journal (64,371)
-  and risk (63,011) units of the minimum-range build are past what routes
-  in the memory of this machine, paths between units are timed only as
-  port budgets, and the engine glue is not laid out. A layout trial of the
-  instrument unit reached detailed routing and was stopped there.
-- `make netlist-test` does not finish on the 415,000-cell minimum-range
-  netlist, and `make netlist-reset` has run only on the netlist of the RTL
-  before the timing changes.
+- book_session_cancel_pairs (seed 1) is listed as known failing, because
+  on the current timing it no longer makes the hazard it exists for (two
+  session-list passes of which the second reads the next link that the
+  first writes). book_session_next_bypass makes that hazard by
+  construction and passes.
+- At 2,048 ticks the follower's level tick passes one AND-OR level after
+  its registers, and the session-list next address (four sources) and
+  list-row write data pass more than a register and one 2:1 mux. A version
+  of the session lists with every address and write data from a register
+  was built, and it is not in this release, because the op slot use beside
+  scans fell from 0.94 to 0.89 at the default build with it.
+- The scheduler writes the whole progress field of a context at c9, with
+  the sum fields replaced, rather than the sum fields alone.
+- The dispatcher takes the finish, park and book-idle signals of the
+  matching core into its state a few gates after the core's registers,
+  and the fast path to `issue_ready_o` leaves session walks out, because a
+  walk is a barrier. That nothing is offered while a barrier runs is
+  proved, and that the risk stage marks every session walk as a barrier is
+  read from the RTL.
+- A first op that resolves to a reject or a remainder reads its bitmap row
+  at c2, whose data is not used.
+- Release to the first report beat is 34 to 36 cycles at the small
+  corner, by where the message reaches the dispatcher in the core's 4-cycle
+  slot. The c9 stage added one cycle, and the earlier figure of 33 was
+  measured at a better slot phase. The target of 48 is met.
+- No minimum-range test puts an instrument into call, so the auction scan
+  is not run at 64 ticks with one message in flight.
+- The interface does not say what a definition of an instrument that is
+  already defined does to its state, reference price and resting orders.
+  The top-level model returns it to closed with no reference, and the
+  tests redefine only instruments with empty books.
+- The top-level scoreboard does not check the timestamp of an idle or
+  failed-port disconnect against the port's heartbeats, and it does not
+  model the report-drop counter, which the probe tests count themselves.
 - Replay does not restore port watermarks, ports' previous timestamps, token
   buckets, idle timers or failed ports (Corella-ME Interface, section 7.4).
 - Large-corner top-level tests take one to several minutes of CPU each.
@@ -346,17 +398,8 @@ a weakness found by review, with its reason.
   sees the fault. The core's rule that link read data is used exactly two
   cycles after its read is asserted in simulation (book_link_rules) but not
   proved.
-- Mutant m007 (dispatch) is waived with its reason, not proved, and m043
-  (instrument) is caught only by an RTL assertion, not by a check of the
-  risk testbench.
-- Two links of the release order proof, that a merge node moves an entry's
-  port field with its stamp and rank and that each pop at the top of the
-  tree reaches the release register in order, are argued from the RTL and
-  checked only to depth 16 and in simulation.
+- Mutant m007 (dispatch) is waived with its reason, not proved.
 - Line coverage counts only statements in procedural blocks, and toggle
-  coverage is not measured. The cover code reads a few internal signals of
-  the sequencer and the journal writer by name.
-- CI takes 191 CPU-minutes against a budget of 150, of which `make test`
-  takes 143, so on a 2-core machine it is estimated at about 95 minutes,
-  inside the 120-minute limit but far past the half hour (not measured on
-  such a machine).
+  coverage is not measured. The cover code and a few book tests read
+  internal signals of the sequencer, the journal writer and the matching
+  core by name.
