@@ -211,8 +211,13 @@ module tb_top;
   `include "tb_top_cover.svh"
   `include "tb_top_soak.svh"
   `include "tb_top_sess.svh"
+
+  // The probes run at the small and default builds only, and are left out
+  // of the other builds because they double the C++ compile time.
+`ifdef CRL_TB_PROBES
   `include "tb_top_probe_book.svh"
   `include "tb_top_probe_link.svh"
+`endif
 
   // --------------------------------------------------------------------------
   // Main
@@ -235,8 +240,10 @@ module tb_top;
     if (cover_test(test_name)) cover_run(env, test_name, seed);
     else if (soak_test(test_name)) soak_run(env, test_name, seed);
     else if (sess_test(test_name)) sess_run(env, test_name, seed);
+`ifdef CRL_TB_PROBES
     else if (probe_book_test(test_name)) probe_book_run(env, test_name, seed);
     else if (probe_link_test(test_name)) probe_link_run(env, test_name, seed);
+`endif
     else env.run(test_name, seed);
     if (error_count == 0) $display("TEST PASSED");
     else $display("ERROR: %0d errors", error_count);

@@ -1,4 +1,5 @@
 +define+CRL_TB_REGS_DPI
++define+CRL_TB_PROBES
 +incdir+dv/common
 +incdir+dv/top
 -f rtl/crl_default.f

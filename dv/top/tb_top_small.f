@@ -1,5 +1,6 @@
 +define+CRL_BUILD_SMALL
 +define+CRL_TB_REGS_DPI
++define+CRL_TB_PROBES
 +incdir+dv/common
 +incdir+dv/top
 -f rtl/crl_small.f
