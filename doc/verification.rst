@@ -1008,7 +1008,7 @@ Option                             Reason
 ``--x-assign unique``
 ``OPT_FAST=-O0``                   unit testbenches, whose cost is nearly all in g++
 ``OPT_FAST=-O1``                   the top-level, book and auction testbenches, whose runs are
-                                   long, with every C++ file over 8 MB at ``-O0``
+                                   long, with every C++ file over 4 MB at ``-O0``
 ``--coverage-line``,               line, branch and cover point data for ``make coverage``, with
 ``--coverage-user``,               the line and branch counters limited to ``rtl/`` by the
 ``crl_tb_cover.vlt``               configuration file
@@ -1041,9 +1041,12 @@ The coroutine sits alone in one C++ file of 13 to 18 MB, while the model
 code that the runs spend their time in lies in the other files. The book
 and auction testbenches are therefore built at ``-O1`` with a makefile
 (``crl_large_sources.mk``, written into each build folder by
-``run_tests``) that compiles every file over 8 MB at ``-O0``, without the
+``run_tests``) that compiles every file over 4 MB at ``-O0``, without the
 precompiled header, which g++ takes only at the level it was built with.
-No top-level or other unit testbench file comes near 8 MB. The table
+The probe tests put the test tasks of the top-level testbench into one
+file of about 6 MB, so that file is compiled at ``-O0`` as well, and the
+probes are compiled into the small and default top-level builds only
+(``CRL_TB_PROBES``). No model file of any testbench comes near 4 MB. The table
 below compares the CPU time of these builds and their runs in the last CI
 run, all at ``-O0``, with ``make test JOBS=3`` after the change (section
 9.4).
@@ -1070,62 +1073,31 @@ are waiting, each compile gets one job (``--build-jobs 1``).
 9.4 Run Time
 ------------
 
-A clean-clone run of ``.ci/run`` with an empty ``HOME`` on an idle 8-core
-machine, before the build settings of sections 9.2 and 9.3, the recorded
-mutant baseline of section 7.3 and the Bitwuzla engine of the bounded
-release order task (section 3), ended with ``503 passed, 0 failed`` in 27
-minutes 29 seconds of wall time and 191 CPU-minutes.
 ``.ci/run`` closes with a table of the wall-clock and CPU time of each
 target and of the whole run. CPU time covers every process that a target
 started and waited for. ``formal`` runs beside the other targets, so its
-wall time overlaps theirs.
+wall time overlaps theirs. The last clean-clone run with an empty ``HOME``
+on an idle 8-core machine ended with ``553 passed, 0 failed`` in 26 minutes
+23 seconds of wall time and 180 CPU-minutes, against the aim of 150. Its
+targets are listed below.
 
-The targets changed since were run again one at a time on the shared
-machine, with ``CRL_BUILD_DIR`` set, while other work kept it loaded. The
-table below compares both runs. Builds and runs whose options did not
-change took 1,656 s and 902 s of CPU there, against 1,726 s and 834 s in
-the clean-clone run, while single items differed by up to 47 %.
+================  ============  ============
+Target            Wall (s)      CPU (s)
+================  ============  ============
+``lint``          87            67
+``test``          1,158         8,293
+``coverage``      9             9
+``elab``          175           485
+``mutants-ci``    154           1,013
+``formal``        584           952
+whole run         1,583         10,819
+================  ============  ============
 
-================  ============  ============  =====================================================
-Target            Before (s)    After (s)     After, as run
-================  ============  ============  =====================================================
-``lint``          72            not rerun
-``test``          8,573         6,617         ``make test JOBS=3``, 46 builds (3,356 s) and 457
-                                              runs (3,261 s)
-``coverage``      8             7             ``make coverage``, 418 runs merged
-``elab``          439           not rerun
-``mutants-ci``    1,239         1,011         ``make mutants-ci JOBS=2``, 33 rows, baseline from
-                                              the record of ``make test``
-``formal``        1,121         869           ``make formal FORMAL_JOBS=2``, ten proof files
-================  ============  ============  =====================================================
-
-``run_tests`` printed 3,015 s of compile time, because three folders were
-left from an earlier run of the same builds (``tb_crl_book`` with both of
-its file lists and ``tb_crl_fifo``). Their builds took 172 s, 164 s and
-5 s of CPU in that run, and the table adds them. With ``lint`` and
-``elab`` at their earlier figures the sum is 9,015 s (150.3 CPU-minutes),
-0.3 minutes above the aim of 150. The whole of ``.ci/run`` has not been run
-with these settings. No run on a 2-core machine has been measured, so
-``.ci/run`` prints no figure for one.
-
-The largest items of the earlier run and their figures after the change are
-listed below, in CPU seconds.
-
-=====================================================  ==========  =========
-Item                                                   Before      After
-=====================================================  ==========  =========
-``tb_top`` large corner, build and 19 runs             2,221       2,032
-``tb_crl_book_large``, build and 6 runs                1,357       580
-``tb_crl_book``, build and 83 runs                     833         366
-``tb_top`` default build, build and 37 runs            829         891
-``tb_crl_book_default``, both file lists, 7 runs       589         358
-mutant baseline (17 tests)                             336         0
-``release_port0`` to ``release_port2`` proofs          658         643
-``release_order`` bounded task (depth 16)              264         66
-``elab`` of the large corner (``crl_large``)           162         not rerun
-=====================================================  ==========  =========
-
-Built side by side under the same load, the small-corner ``tb_top`` took
-221 s of CPU without coverage counters and 208 to 270 s with them, and a
-``top_random_8inst`` seed 3.0 to 3.2 s without and 3.6 to 3.8 s with them,
-the cover points included.
+Of the 8,293 s of ``test``, the builds took 4,626 s and the runs 3,665 s.
+The six top-level builds took 220 to 760 s each, the two with the probe
+tests the most, and the 19 top-level and 7 book runs at the large corner
+took about 2,300 s. The same tree before the probes were confined to the
+small and default builds and before the 4 MB rule took 217 CPU-minutes.
+The run before the probe tests, the retire queue proof and the release
+link proofs were added took 131 CPU-minutes. No run on a 2-core machine
+has been measured, so ``.ci/run`` prints no figure for one.
