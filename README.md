@@ -306,8 +306,7 @@ starts the unit's routed netlist from unknown state in Icarus with the
 ASAP7 cell models and checks that its control outputs
 (dv/netlist/crl_unit_controls.txt) are known for 1,088 cycles after reset.
 Both passed on the routed ladder, instrument, dispatch and control
-netlists. Without UNIT
-both targets take the whole-build netlist of `syn/run synth min`, on which
+netlists. Without UNIT both targets take the whole-build netlist of `syn/run synth min`, on which
 `make netlist-reset` passed before the timing changes and
 `make netlist-test` did not finish its Verilator build.
 
@@ -324,14 +323,14 @@ a weakness found by review, with its reason.
   `syn/run unit auction` at +265.8 ps, timed before placement with zero
   wire length and with the ports of each unit as budgets. The match
   margin is within the run-to-run spread of the mapping seen at this
-  logic depth (up to about 250 ps). These are the best figures of two attempts
-  at the clock.
+  logic depth (up to about 250 ps). These are the best figures of two
+  attempts at the clock.
 - `make pnr` has passed on the ladder, instrument, dispatch and control
   units of the minimum-range build. A layout of the order pool was stopped
   in macro placement after 30 minutes to free the machine for CI. The
   other units have not been laid out, and match, journal and risk are past
-  what routes in the memory of this machine. Paths between units are timed only as 40 % port budgets,
-  and the engine glue is not laid out. The small corner was not
+  what routes in the memory of this machine. Paths between units are timed
+  only as 40 % port budgets, and the engine glue is not laid out. The small corner was not
   synthesized, and the minimum-range synthesis predates the timing changes.
   The control unit closes setup at the slow corner by +29.0 ps.
 - The netlist checks run one unit's routed netlist inside the RTL engine
