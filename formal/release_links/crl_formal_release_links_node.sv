@@ -48,22 +48,7 @@ module crl_formal_release_links_node #(
   // Rank of a port at a stamp
   // --------------------------------------------------------------------------
 
-  // The same rotation as the rank tables of the ports, tabled at elaboration
-  localparam int unsigned StampCodes = 1 << PortW;
-
-  typedef logic [NumInputs-1:0][StampCodes-1:0][PortW-1:0] rank_table_t;
-
-  function automatic rank_table_t build_rank_table();
-    rank_table_t table_value;
-    for (int unsigned port = 0; port < NumInputs; port++) begin
-      for (int unsigned code = 0; code < StampCodes; code++) begin
-        table_value[port][code] = PortW'((port + NumInputs - code % NumInputs) % NumInputs);
-      end
-    end
-    return table_value;
-  endfunction
-
-  localparam rank_table_t RankTable = build_rank_table();
+  `include "crl_formal_rank_table.svh"
 
   function automatic logic ranked(logic [63:0] stamp, logic [PortW-1:0] rank,
                                   logic [PortW-1:0] port);

@@ -44,23 +44,8 @@ module crl_formal_release_order #(
   // --------------------------------------------------------------------------
 
   // Releases must leave in (effective timestamp, rank) order, where the rank
-  // rotates with the timestamp. The ranks are tabled at elaboration, so the
-  // proof sees no modulo of signals.
-  localparam int unsigned StampCodes = 1 << PortW;
-
-  typedef logic [NumInputs-1:0][StampCodes-1:0][PortW-1:0] rank_table_t;
-
-  function automatic rank_table_t build_rank_table();
-    rank_table_t table_value;
-    for (int unsigned port = 0; port < NumInputs; port++) begin
-      for (int unsigned code = 0; code < StampCodes; code++) begin
-        table_value[port][code] = PortW'((port + NumInputs - code % NumInputs) % NumInputs);
-      end
-    end
-    return table_value;
-  endfunction
-
-  localparam rank_table_t RankTable = build_rank_table();
+  // rotates with the timestamp
+  `include "crl_formal_rank_table.svh"
 
   function automatic logic [PortW-1:0] rank_of(logic [63:0] stamp, logic [PortW-1:0] port);
     return (32'(port) < NumInputs) ? RankTable[port][stamp[PortW-1:0]] : '0;

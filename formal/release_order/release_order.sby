@@ -38,3 +38,4 @@ opt_clean
 ../../rtl/sequencer/crl_sequencer.sv
 crl_formal_release_order.sv
 crl_formal_sequencer_env.svh
+crl_formal_rank_table.svh
