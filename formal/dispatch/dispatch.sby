@@ -25,3 +25,4 @@ prep -top crl_formal_dispatch
 ../../rtl/common/crl_ram_1r1w.sv
 ../../rtl/dispatch/crl_dispatch.sv
 crl_formal_dispatch.sv
+../release_order/crl_formal_reset.svh

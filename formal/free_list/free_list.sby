@@ -29,3 +29,4 @@ opt_clean
 ../../rtl/common/crl_fifo.sv
 ../../rtl/order_pool/crl_order_pool_free.sv
 crl_formal_free_list.sv
+../release_order/crl_formal_reset.svh

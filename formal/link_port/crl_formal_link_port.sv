@@ -116,18 +116,7 @@ module crl_formal_link_port #(
   assign hold_ok = !started_q || read_q[1] || slot_t'(next_rdata) == last_rdata_q;
 
 `ifdef FORMAL
-  // Every trace starts in reset
-  logic reset_seen_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    reset_seen_q <= 1'b1;
-  end
-
-  always_comb begin
-    if (!reset_seen_q) begin
-      assume (!rst_ni);
-    end
-  end
+  `include "crl_formal_reset.svh"
 
   always_comb begin
     if (rst_ni) begin

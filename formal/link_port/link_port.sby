@@ -32,3 +32,4 @@ opt_clean
 ../../rtl/order_pool/crl_order_pool_session.sv
 ../../rtl/order_pool/crl_order_pool.sv
 crl_formal_link_port.sv
+../release_order/crl_formal_reset.svh

@@ -28,3 +28,4 @@ opt_clean
 ../../rtl/sequencer/crl_sequencer_node.sv
 crl_formal_release_links_node.sv
 ../release_order/crl_formal_rank_table.svh
+../release_order/crl_formal_reset.svh

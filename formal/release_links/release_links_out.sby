@@ -33,3 +33,4 @@ opt_clean
 ../../rtl/sequencer/crl_sequencer.sv
 crl_formal_release_links_out.sv
 ../release_order/crl_formal_sequencer_env.svh
+../release_order/crl_formal_reset.svh

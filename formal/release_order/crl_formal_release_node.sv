@@ -177,17 +177,9 @@ module crl_formal_release_node (
   end
 
 `ifdef FORMAL
-  // Every trace starts in reset
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
+  `include "crl_formal_reset.svh"
 
   always_comb begin
-    if (!started_q) begin
-      assume (!rst_ni);
-    end
     if (!rst_ni) begin
       assume (child_valid_i == '0 && child_bound_i == '0);
     end

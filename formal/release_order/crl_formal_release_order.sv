@@ -367,18 +367,7 @@ module crl_formal_release_order #(
   end
 
 `ifdef FORMAL
-  // Every trace starts in reset
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_q) begin
-      assume (!rst_ni);
-    end
-  end
+  `include "crl_formal_reset.svh"
 
   // A 64-bit nanosecond count does not wrap in service, so the proof rules
   // the wrap out to keep time_i from falling.

@@ -28,3 +28,4 @@ opt_clean
 ../../rtl/crl_pkg.sv
 ../../rtl/sequencer/crl_sequencer_node.sv
 crl_formal_release_node.sv
+crl_formal_reset.svh

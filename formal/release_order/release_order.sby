@@ -39,3 +39,4 @@ opt_clean
 crl_formal_release_order.sv
 crl_formal_sequencer_env.svh
 crl_formal_rank_table.svh
+crl_formal_reset.svh

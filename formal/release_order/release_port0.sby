@@ -31,3 +31,4 @@ opt_clean
 ../../rtl/common/crl_ram_1r1w.sv
 ../../rtl/sequencer/crl_sequencer_port.sv
 crl_formal_release_port.sv
+crl_formal_reset.svh

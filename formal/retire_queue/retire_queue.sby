@@ -51,3 +51,4 @@ opt_clean
 ../../rtl/ingress/crl_ingress_session.sv
 ../../rtl/ingress/crl_ingress.sv
 crl_formal_retire_queue.sv
+../release_order/crl_formal_reset.svh

@@ -30,3 +30,4 @@ opt_clean
 ../../rtl/common/crl_fifo.sv
 ../../rtl/journal/crl_journal_rob.sv
 crl_formal_rob_order.sv
+../release_order/crl_formal_reset.svh

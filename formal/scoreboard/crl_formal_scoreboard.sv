@@ -176,18 +176,7 @@ module crl_formal_scoreboard #(
   end
 
 `ifdef FORMAL
-  // Every trace starts in reset
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_q) begin
-      assume (!rst_ni);
-    end
-  end
+  `include "crl_formal_reset.svh"
 
   always_comb begin
     if (rst_ni) begin

@@ -28,3 +28,4 @@ opt_clean
 ../../rtl/common/crl_ram_1r1w.sv
 ../../rtl/dispatch/crl_dispatch.sv
 crl_formal_scoreboard.sv
+../release_order/crl_formal_reset.svh
