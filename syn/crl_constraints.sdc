@@ -53,9 +53,9 @@ set_output_delay -clock clk_i -min $output_min_delay {*}$reference [all_outputs]
 set_false_path -from [get_ports rst_ni] ;# unbuffered until placement, lifted before CTS
 
 # The auction unit takes its level entries from the matching core's entry
-# register with no logic between, so when the unit is laid out alone these
-# ports start at that flop's clock-to-output delay (69 ps at the slow corner)
-# instead of taking 40 percent of the period.
+# register with no logic between, so when the unit is laid out or timed alone
+# these ports start at that flop's clock-to-output delay (69 ps at the slow
+# corner) instead of taking 40 percent of the period.
 if { [current_design] eq "crl_auction" } {
   set entry_ports [get_ports {entry_valid_i entry_side_i* entry_occupied_i entry_quantity_i*}]
   set_input_delay -clock clk_i -max 69 {*}$reference $entry_ports ;# flop-driven, see above

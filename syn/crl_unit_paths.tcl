@@ -20,8 +20,6 @@ read_sdc $::env(CRL_UNIT_SDC)
 # the period. The flop is the cell that Yosys maps the wrapper's register to.
 # The reorder buffer head leaves the journal's retire head register with no
 # logic, so it is timed the same way.
-# The auction unit's level entries leave the core's entry register with no
-# logic, so they are timed the same way.
 # OpenSTA's driving cell adds only the part of the clock-to-output delay that
 # grows with the load, so the input delay holds the rest, the 69 ps of the
 # slow-corner table at its smallest load and slew.
@@ -32,14 +30,18 @@ if {$::env(CRL_UNIT_TOP) eq "crl_match"} {
   set flop_driven [get_ports -quiet {order_rdata_i* next_rdata_i* prev_rdata_i* level_rdata_i*
     bitmap_read_data_i* ffs_low_found_i ffs_low_index_i* ffs_high_found_i ffs_high_index_i*
     rob_head_i*}]
+  set_input_delay -clock clk_i -max $flop_clock_to_output $flop_driven
+  set_input_delay -clock clk_i -min $flop_clock_to_output $flop_driven
 }
+
+# The auction unit's level entries leave the core's entry register with no
+# logic too. The constraint file already gives them the flop delay, because
+# a layout of the unit alone needs it as well, so only the driver is added.
 if {$::env(CRL_UNIT_TOP) eq "crl_auction"} {
   set flop_driven [get_ports -quiet {entry_valid_i entry_side_i* entry_occupied_i entry_quantity_i*}]
 }
 
 if {[llength $flop_driven] > 0} {
-  set_input_delay -clock clk_i -max $flop_clock_to_output $flop_driven
-  set_input_delay -clock clk_i -min $flop_clock_to_output $flop_driven
   set_driving_cell -lib_cell $flop_cell -from_pin CLK -pin QN $flop_driven
 }
 
