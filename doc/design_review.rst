@@ -401,7 +401,10 @@ the terms of section 1.
        one, so the shipped schedule would never be placed and routed.
      - medium
      - The op arrays have a read latency of two cycles in every build.
-     - every book and top-level test at the small, default, lean, large and minimum builds (the read latency of the op arrays is a constant of the order pool and the ladder)
+     - book_random, book_random_default, book_random_lean,
+       top_random_8inst_large, top_min_random (one per build, each on the
+       two-cycle schedule, because the read latency of the op arrays is a
+       constant of the order pool and the ladder)
      - covered, passes
    * - T7
      - An uncross behind a long head sweep on another instrument: its scan
@@ -446,10 +449,13 @@ the terms of section 1.
        ahead.
      - book_mass_session_gap1, book_mass_session_gap3,
        book_session_fill_neighbours, book_session_walk_unlinked,
+       book_session_next_bypass, book_session_next_bypass_default,
        book_session_cancel_pairs, book_session_place_cancel, top_review_p1
      - covered, passes (2.00 cycles per visited order, which is 4.00 per
        cancelled order with one foreign order between and 8.00 with three,
-       a known issue; top_review_p1 4.00 at three builds)
+       a known issue; top_review_p1 4.00 at three builds). Seed 1 of
+       book_session_cancel_pairs fails (known issue) because it never makes
+       the next-link bypass, which book_session_next_bypass makes
    * - T11
      - Bids 99 x 10, 100 x 20, 101 x 100 and asks 99 x 100, 101 x 10: the
        evaluation pass kept two of the four running sums it needs, so the
@@ -505,7 +511,8 @@ README's known issues.
      - serious
      - One compare per bit of the row, 612 ps for the pair of a scan step
        with the row AND by the same mapping.
-     - every book and top-level test
+     - book_random, book_random_dense, book_random_8inst,
+       book_auction_random, ``syn/run unit match``
      - covered, passes
    * - C3
      - The last level entry of a scan step went through two 51-bit adders
@@ -549,8 +556,9 @@ README's known issues.
        walker addresses a next link from the registered data of its
        previous read, one read every 2 cycles. Retire passes are pipelined
        with a bypass by address (Corella-ME Architecture, section 4.5.6).
-     - book_session tests, book_mass_session_gap1, book_mass_session_gap3,
-       top_review_p1, top_review_p1_default, top_review_p1_large
+     - book_session_walk_unlinked, book_session_walk_backlog,
+       book_mass_session_gap1, book_mass_session_gap3, top_review_p1,
+       top_review_p1_default, top_review_p1_large
      - fixed (``make synth`` not rerun)
    * - C6
      - The lean build generated the scan step datapath, although no
@@ -560,7 +568,7 @@ README's known issues.
        so its datapath has no load, and the core's step logic is gated by
        the same parameter. The lean build was not synthesized to show the
        removal.
-     - top_random_8inst_lean, lint and elab of crl_lean
+     - top_random_8inst_lean, ``make lint`` and ``make elab`` (crl_lean)
      - covered, passes
    * - C7
      - The separate uncross evaluator was still instanced with its inputs
@@ -658,7 +666,8 @@ rows B1 to B6.
      - medium
      - One register drives both bitmap row ports, so the ladder's choice
        folds away and only the walk mux remains.
-     - every book and top-level test
+     - book_random, book_random_dense, book_random_8inst,
+       ``syn/run unit ladder``
      - fixed
    * - B2
      - The pre-scan's reached flag at c8 is still a sum of five terms (sum,
@@ -671,8 +680,9 @@ rows B1 to B6.
        level-end and level-reached flags, and registers them, so the c8
        test is one carry-save row against the order row. The slack is not
        kept in the context, because a parked context would lose it.
-     - book_core_fok_levels, book_core_slack_follow, book_fok_*, top_fok_*,
-       ``syn/run unit match``
+     - book_core_fok_levels, book_core_fok_levels_default,
+       book_core_slack_follow, book_fok_exact_iceberg, book_fok_queue,
+       top_fok_exact_iceberg, ``syn/run unit match``
      - fixed (+172.4 ps register to register in one run)
    * - B3
      - The assertion ``a_search_select_one`` of the core's ports cannot
@@ -692,7 +702,7 @@ rows B1 to B6.
        next link with every next-link write of a list pass that was running
        at the read. Holding unlink passes back by a plusarg in a local copy
        made it fire in book_session_walk_unlinked.
-     - every book session test
+     - book_session_walk_unlinked, book_session_walk_backlog
      - fixed
    * - B5
      - The walker's two new assertions hold by construction, because both
@@ -701,7 +711,8 @@ rows B1 to B6.
      - ``a_walker_read_phase`` in the pool checks every walker read
        against the pool's own walker phase register. Removing the phase
        turn at the head read in a local copy made it fire.
-     - every book session test
+     - book_session_walk_unlinked, book_session_walk_backlog,
+       book_mass_session_gap1, book_mass_session_gap3
      - fixed
    * - B6
      - A retire beat with no pool task waits one cycle behind a fill beat
@@ -831,7 +842,8 @@ top-level soak tests, and D1 by reading the account stage.
      - ``crl_match_sums`` forms the sums and record quantities once from a
        small term bundle. The scheduler still writes the whole progress
        field, with the sum fields replaced.
-     - every book and top-level test
+     - book_random, book_random_8inst, book_auction_random,
+       top_random_8inst
      - fixed
 
 7 Auction Entry Register and Probe Findings
@@ -877,7 +889,8 @@ Rows V3 and V4 were found by the black-box probe tests of the top level.
      - top_uncross_behind_sweep, its default-build row, book_state_cross_lean
        and top_smoke_lean were run. The minimum-range scan is listed in the
        README's known issues.
-     - top_uncross_behind_sweep(_default), top_smoke_lean
+     - top_uncross_behind_sweep, top_uncross_behind_sweep_default,
+       book_state_cross_lean, top_smoke_lean
      - covered, passes. The minimum-range scan is not covered yet, because
        no minimum-range test puts an instrument into call
    * - E3
@@ -903,7 +916,9 @@ Rows V3 and V4 were found by the black-box probe tests of the top level.
      - minor
      - The change was built again on the current sources and every test
        of the plan was run there.
-     - the auction tests named in E2 and C3
+     - top_uncross_behind_sweep, top_uncross_behind_sweep_default,
+       book_state_cross_lean, top_smoke_lean, auction_scan_random,
+       auction_gap_price, book_auction_uncross, top_uncross_four_sums
      - covered, passes
    * - V3
      - With ports sending heartbeats, a write of ``RegIdleBound`` from 0
