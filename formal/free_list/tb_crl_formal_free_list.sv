@@ -5,13 +5,8 @@
 
 module tb_crl_formal_free_list;
 
-  localparam int unsigned Cycles = 20000;
-  localparam int unsigned WatchdogCycles = Cycles + 1000;
+  `include "crl_formal_random_run.svh"
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  int unsigned seed;
-  int unsigned cycle = 0;
   int unsigned events = 0;
 
   logic enable;
@@ -30,8 +25,6 @@ module tb_crl_formal_free_list;
       .return_generation_i(return_generation)
   );
 
-  always #1 clk = ~clk;
-
   // Random stimulus
   always @(negedge clk) begin
     enable            <= ($urandom_range(15) != 0);
@@ -41,23 +34,15 @@ module tb_crl_formal_free_list;
     return_generation <= 15'($urandom);
   end
 
-  // Progress and watchdog
+  // Progress
   always @(posedge clk) begin
-    cycle <= cycle + 1;
     if (rst_n && (u_dut.alloc_pop && u_dut.return_valid)) begin
       events <= events + 1;
-    end
-    if (cycle > WatchdogCycles) begin
-      $fatal(1, "watchdog: no end after %0d cycles", cycle);
     end
   end
 
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
-    repeat (4) @(posedge clk);
-    rst_n = 1'b1;
-    repeat (Cycles) @(posedge clk);
+    run_cycles();
     if (events == 0) begin
       $error("no pops beside returns in %0d cycles", Cycles);
     end else begin

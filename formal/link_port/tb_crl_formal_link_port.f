@@ -1,3 +1,4 @@
++incdir+formal/release_order
 rtl/crl_pkg.sv
 rtl/common/crl_ram_1rw.sv
 rtl/common/crl_ram_1r1w.sv

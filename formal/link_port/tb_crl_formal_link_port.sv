@@ -5,13 +5,8 @@
 
 module tb_crl_formal_link_port;
 
-  localparam int unsigned Cycles = 20000;
-  localparam int unsigned WatchdogCycles = Cycles + 1000;
+  `include "crl_formal_random_run.svh"
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  int unsigned seed;
-  int unsigned cycle = 0;
   int unsigned checked_reads = 0;
   int unsigned held_cycles = 0;
 
@@ -29,8 +24,6 @@ module tb_crl_formal_link_port;
       .data_i   (data)
   );
 
-  always #1 clk = ~clk;
-
   // Random stimulus, with the address and data moving on idle cycles too
   always @(negedge clk) begin
     request <= 1'($urandom_range(1));
@@ -39,26 +32,18 @@ module tb_crl_formal_link_port;
     data    <= 4'($urandom);
   end
 
-  // Progress and watchdog
+  // Progress
   always @(posedge clk) begin
-    cycle <= cycle + 1;
     if (rst_n && u_dut.read_q[1] && u_dut.known_q[1]) begin
       checked_reads <= checked_reads + 1;
     end
     if (rst_n && u_dut.started_q && !u_dut.read_q[1]) begin
       held_cycles <= held_cycles + 1;
     end
-    if (cycle > WatchdogCycles) begin
-      $fatal(1, "watchdog: no end after %0d cycles", cycle);
-    end
   end
 
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
-    repeat (4) @(posedge clk);
-    rst_n = 1'b1;
-    repeat (Cycles) @(posedge clk);
+    run_cycles();
     if (checked_reads == 0 || held_cycles == 0) begin
       $error("%0d reads checked and %0d cycles held in %0d cycles", checked_reads, held_cycles,
              Cycles);

@@ -41,10 +41,7 @@ module crl_formal_release_node (
       .out_pop_i    (out_pop_i)
   );
 
-  function automatic logic key_le(logic [63:0] stamp_a, logic [PortW-1:0] rank_a,
-                                  logic [63:0] stamp_b, logic [PortW-1:0] rank_b);
-    return (stamp_a < stamp_b) || (stamp_a == stamp_b && rank_a <= rank_b);
-  endfunction
+  `include "crl_formal_stamp_keys.svh"
 
   function automatic logic [63:0] max_of(logic [63:0] value_a, logic [63:0] value_b);
     return (value_a > value_b) ? value_a : value_b;
@@ -125,14 +122,6 @@ module crl_formal_release_node (
   // --------------------------------------------------------------------------
   // Invariants
   // --------------------------------------------------------------------------
-
-  function automatic logic [2:0] halves(logic [63:0] stamp_a, logic [63:0] stamp_b);
-    return {
-      stamp_a[63:32] < stamp_b[63:32],
-      stamp_a[63:32] == stamp_b[63:32],
-      stamp_a[31:0] < stamp_b[31:0]
-    };
-  endfunction
 
   logic node_ok;
 

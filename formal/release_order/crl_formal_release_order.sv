@@ -98,25 +98,7 @@ module crl_formal_release_order #(
   typedef logic [QueueBits-1:0] queue_index_t;
   typedef logic [NumElements-1:0] element_mask_t;
 
-  function automatic logic [2:0] halves(logic [63:0] stamp_a, logic [63:0] stamp_b);
-    return {
-      stamp_a[63:32] < stamp_b[63:32],
-      stamp_a[63:32] == stamp_b[63:32],
-      stamp_a[31:0] < stamp_b[31:0]
-    };
-  endfunction
-
-  // Registered halves agree with the compare they stand for. They leave
-  // reset as zero, which is right for the equal stamps of reset.
-  function automatic logic halves_agree(logic high_lt, logic high_eq, logic low_lt,
-                                        logic [63:0] stamp_a, logic [63:0] stamp_b);
-    return (stamp_a == stamp_b) || ((high_lt | high_eq & low_lt) == (stamp_a < stamp_b));
-  endfunction
-
-  function automatic logic key_le(logic [63:0] stamp_a, logic [PortW-1:0] rank_a,
-                                  logic [63:0] stamp_b, logic [PortW-1:0] rank_b);
-    return (stamp_a < stamp_b) || (stamp_a == stamp_b && rank_a <= rank_b);
-  endfunction
+  `include "crl_formal_stamp_keys.svh"
 
   // Heap slot of an element; node k has children 2k+1 and 2k+2
   function automatic int unsigned slot_of(int unsigned element);

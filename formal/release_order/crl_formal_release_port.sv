@@ -64,18 +64,7 @@ module crl_formal_release_port #(
     return PortW'((Port + NumInputs - 32'(stamp[PortW-1:0]) % NumInputs) % NumInputs);
   endfunction
 
-  function automatic logic [2:0] halves(logic [63:0] stamp_a, logic [63:0] stamp_b);
-    return {
-      stamp_a[63:32] < stamp_b[63:32],
-      stamp_a[63:32] == stamp_b[63:32],
-      stamp_a[31:0] < stamp_b[31:0]
-    };
-  endfunction
-
-  function automatic logic halves_agree(logic high_lt, logic high_eq, logic low_lt,
-                                        logic [63:0] stamp_a, logic [63:0] stamp_b);
-    return (stamp_a == stamp_b) || ((high_lt | high_eq & low_lt) == (stamp_a < stamp_b));
-  endfunction
+  `include "crl_formal_stamp_keys.svh"
 
   // --------------------------------------------------------------------------
   // Slot contract

@@ -29,3 +29,4 @@ opt_clean
 ../../rtl/sequencer/crl_sequencer_node.sv
 crl_formal_release_node.sv
 crl_formal_reset.svh
+crl_formal_stamp_keys.svh

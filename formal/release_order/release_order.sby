@@ -40,3 +40,4 @@ crl_formal_release_order.sv
 crl_formal_sequencer_env.svh
 crl_formal_rank_table.svh
 crl_formal_reset.svh
+crl_formal_stamp_keys.svh

@@ -32,3 +32,4 @@ opt_clean
 ../../rtl/sequencer/crl_sequencer_port.sv
 crl_formal_release_port.sv
 crl_formal_reset.svh
+crl_formal_stamp_keys.svh

@@ -5,13 +5,8 @@
 
 module tb_crl_formal_release_order;
 
-  localparam int unsigned Cycles = 20000;
-  localparam int unsigned WatchdogCycles = Cycles + 1000;
+  `include "crl_formal_random_run.svh"
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  int unsigned seed;
-  int unsigned cycle = 0;
   int unsigned events = 0;
   int unsigned full_cycles = 0;
 
@@ -39,8 +34,6 @@ module tb_crl_formal_release_order;
       .release_ready_i  (release_ready)
   );
 
-  always #1 clk = ~clk;
-
   // Random stimulus
   always @(negedge clk) begin
     time_step       <= 2'($urandom);
@@ -54,26 +47,18 @@ module tb_crl_formal_release_order;
     release_ready   <= ($urandom_range(3) != 0);
   end
 
-  // Progress and watchdog
+  // Progress
   always @(posedge clk) begin
-    cycle <= cycle + 1;
     if (rst_n && (u_dut.released && u_dut.release_stamp == u_dut.last_release_stamp_q)) begin
       events <= events + 1;
     end
     if (rst_n && u_dut.u_sequencer.gen_port[0].u_port.u_queue.count_o == 4'd8) begin
       full_cycles <= full_cycles + 1;
     end
-    if (cycle > WatchdogCycles) begin
-      $fatal(1, "watchdog: no end after %0d cycles", cycle);
-    end
   end
 
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
-    repeat (4) @(posedge clk);
-    rst_n = 1'b1;
-    repeat (Cycles) @(posedge clk);
+    run_cycles();
     if (events == 0) begin
       $error("no tied releases in %0d cycles", Cycles);
     end else begin

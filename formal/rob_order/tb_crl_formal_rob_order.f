@@ -1,3 +1,4 @@
++incdir+formal/release_order
 rtl/crl_pkg.sv
 rtl/common/crl_fifo.sv
 rtl/journal/crl_journal_rob.sv
