@@ -39,3 +39,5 @@ opt_clean
 crl_formal_release_order.sv
 crl_formal_sequencer_env.svh
 crl_formal_rank_table.svh
+crl_formal_reset.svh
+crl_formal_stamp_keys.svh
