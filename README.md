@@ -182,9 +182,8 @@ except the read data of the core's RAMs and find-first-set units and the
 reorder buffer head, which start at their flop with 69 ps and a flop
 driver, the ladder's request inputs, which come from the core's flops, and
 the auction's level entry inputs, which leave the core's entry register
-(69 ps, and syn/crl_constraints.sdc gives them the same delay when the
-auction unit is laid out alone).
-The table gives the worst setup slack before and after the timing changes.
+(69 ps, set by syn/crl_constraints.sdc, which also applies when the auction
+unit is laid out alone). The table gives the worst setup slack before and after the timing changes.
 
 | Unit | Before (ps) | After (ps) |
 |---|---|---|
