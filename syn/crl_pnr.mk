@@ -3,11 +3,11 @@
 # Reduced-size build for place and route
 # ============================================================================
 
-# The minimum-range build, the smallest of the tested ranges, has 414,814
+# The minimum-range build, the smallest of the tested ranges, has 421,548
 # standard cells after synthesis (syn/run synth min), so it is laid out one
-# unit at a time. Its largest units are the matching core (88,347 cells),
-# the journal (64,371) and risk (63,011). The engine glue between the units
-# (77 cells) is not laid out.
+# unit at a time. Its largest units are the matching core (96,261 cells),
+# the journal (64,626) and risk (63,101). The engine glue between the units
+# (78 cells) is not laid out.
 CRL_BUILD  = min
 CRL_CONFIG = CfgMin
 CRL_UNITS  = ingress sequencer risk instrument dispatch match order_pool ladder auction journal report control
