@@ -453,6 +453,16 @@ definition for a session at or above NumSessions are rejected with
 with ``RsnBadInstrument``. An admin frame of unknown type is rejected with
 ``RsnMalformed``.
 
+An instrument definition, with the enable bit set or clear, waits in the
+front until it is the oldest message in flight, and is then rejected with
+``RsnBookNotEmpty`` when any order of that instrument holds an order slot.
+This check comes after the checks above. Because every older message has
+retired by then, the orders that hold slots are exactly the resting orders
+of the book in every trading state. A definition that passes replaces the
+previous one of a defined instrument and returns it to closed with no
+reference price and no last price. A removal (enable bit clear) that passes
+leaves the instrument undefined.
+
 A reject from the front carries the target order ID (0 for a new order),
 the instrument and the requester's session, with price and quantity 0. A
 band width above 2047 ticks acts as 2047. The band and the self-trade group
@@ -1121,6 +1131,8 @@ Reason                     Value  Source     Meaning
 ``RsnBadField``            18     front      invalid field or combination
 ``RsnPoolEmpty``           19     front      no order slot available
 ``RsnMarketClosed``        1A     front      ``accept_orders`` is 0
+``RsnBookNotEmpty``        1B     front      instrument definition while orders of the
+                                             instrument hold order slots
 ``RsnStateForbids``        20     book       trading state forbids the message
 ``RsnPriceBand``           21     book       price outside the band
 ``RsnFokUnfilled``         22     book       FOK cannot fill in full
@@ -1159,6 +1171,9 @@ instrument                                    sees the halted state
 A mass cancel and messages in flight          the mass cancel runs after every older message has finished, and
                                               no younger message starts before it ends
 A config barrier and younger messages         younger messages wait in the front until the barrier retires
+An instrument definition and resting orders   the definition is rejected with ``RsnBookNotEmpty`` while any
+of that instrument                            order of the instrument rests, counted after every older message
+                                              has retired
 Equal effective timestamps on two inputs      the lower rank for that timestamp is released first
 A frame and the idle bound of its port        a frame below the watermark is sequenced at the watermark
 A session-down frame and frames of that       every frame accepted before it is sequenced before the

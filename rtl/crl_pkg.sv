@@ -274,6 +274,7 @@ package crl_pkg;
     RsnBadField        = 8'h18,
     RsnPoolEmpty       = 8'h19,
     RsnMarketClosed    = 8'h1A,
+    RsnBookNotEmpty    = 8'h1B,
     // book
     RsnStateForbids    = 8'h20,
     RsnPriceBand       = 8'h21,
