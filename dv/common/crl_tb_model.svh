@@ -1067,6 +1067,14 @@ class crl_tb_model;
     results.push_back(auction_summary(ResIndicative, instrument, tick, volume, imbalance));
   endfunction
 
+  // Every older message has retired when a definition is checked, so the
+  // slots held are those of resting orders, in any trading state
+  function bit holds_slots(int instrument);
+    foreach (orders[slot])
+      if (orders[slot].in_use && orders[slot].instrument == instrument) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function void inst_define();
     crl_body_inst_t body;
     int             instrument;
@@ -1078,6 +1086,10 @@ class crl_tb_model;
     end
     if (body.enable && (body.tick_size == 0 || body.lot_size == 0)) begin
       reject(RsnBadField);
+      return;
+    end
+    if (holds_slots(instrument)) begin
+      reject(RsnBookNotEmpty);
       return;
     end
     admin_ack();

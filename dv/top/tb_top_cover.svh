@@ -22,6 +22,7 @@ localparam logic [7:0] OutReduce = 8'hF5;
 localparam logic [7:0] OutDone = 8'hF6;
 localparam logic [7:0] OutDoneEmpty = 8'hF7;
 localparam logic [7:0] OutAccepted = 8'hF8;
+localparam logic [7:0] OutRedefined = 8'hF9;
 
 typedef enum int {
   EvFokExactReserve,
@@ -123,6 +124,8 @@ covergroup cg_message_outcome;
     bins inst_define = {{MsgInstDefine, OutAccepted}};
     bins inst_define_bad_instrument = {{MsgInstDefine, RsnBadInstrument}};
     bins inst_define_bad_field = {{MsgInstDefine, RsnBadField}};
+    bins inst_define_book_not_empty = {{MsgInstDefine, RsnBookNotEmpty}};
+    bins inst_redefine = {{MsgInstDefine, OutRedefined}};
     bins state_change = {{MsgTradingState, OutAccepted}};
     bins state_bad_field = {{MsgTradingState, RsnBadField}};
     bins state_unsupported = {{MsgTradingState, RsnUnsupported}};
@@ -296,6 +299,7 @@ logic                   release_valid_probe;
 logic                   release_ready_probe;
 int unsigned            cover_index;
 crl_trade_state_e       cover_states       [Cfg.NumInstruments];
+bit                     cover_defined      [Cfg.NumInstruments];
 longint unsigned        cover_release      [longint unsigned];
 cover_uncross_t         cover_auction      [Cfg.NumInstruments];
 int                     cover_last_gseq    [Cfg.NumInstruments];
@@ -329,7 +333,7 @@ function automatic crl_trade_state_e state_of(tb_jrn_msg_t message);
 endfunction
 
 function automatic bit front_reason(logic [7:0] reason);
-  return reason >= 8'h10 && reason <= 8'h1A;
+  return reason >= 8'h10 && reason <= 8'h1B;
 endfunction
 
 function automatic int tick_of(int instrument, int price);
@@ -596,6 +600,7 @@ endfunction
 function automatic void cover_reset_state();
   foreach (cover_states[i]) begin
     cover_states[i]       = StateClosed;
+    cover_defined[i]      = 1'b0;
     cover_auction[i]      = '{default: 0};
     cover_last_gseq[i]    = -1;
     cover_halt_pending[i] = 1'b0;
@@ -614,6 +619,14 @@ function automatic void cover_message(tb_jrn_msg_t message);
   on_instrument = instrument < int'(Cfg.NumInstruments) &&
       kind inside {MsgNewOrder, MsgCancel, MsgModify, MsgMassCancel, MsgTradingState,
                    MsgIndicative, MsgAdminMassCancel, MsgRefPrice};
+
+  // A definition accepted for an instrument that is already defined
+  if (kind == MsgInstDefine && outcome == OutAccepted && instrument < int'(Cfg.NumInstruments)) begin
+    crl_body_inst_t body;
+    body = crl_body_inst_t'(message.frame.body);
+    if (cover_defined[instrument]) outcome = OutRedefined;
+    cover_defined[instrument] = body.enable;
+  end
 
   cover_kind_outcome = {kind, outcome};
   cover_message_outcome.sample();
@@ -1002,12 +1015,21 @@ task automatic cover_clear_book(crl_tb_env env, int instrument);
   env.drain();
 endtask
 
-function automatic bit cover_test(string name);
-  return name inside {"top_cover_states", "top_cover_skew", "top_cover_self_trade",
-                      "top_cover_rejects", "top_cover_order_types", "top_cover_ports"};
+// Directed tests of the environment that its own dispatch does not list,
+// because they also run at builds with fewer than 8 instruments
+function automatic bit added_test(string name);
+  return name inside {"top_redefine_emptied", "top_redefine_new_ladder", "top_min_auction"} ||
+      (name.len() > 18 && name.substr(0, 17) == "top_redefine_busy_");
 endfunction
 
-// Same start and end as crl_tb_env.run, with the tests of this file between
+function automatic bit cover_test(string name);
+  return name inside {"top_cover_states", "top_cover_skew", "top_cover_self_trade",
+                      "top_cover_rejects", "top_cover_order_types", "top_cover_ports"} ||
+      added_test(name);
+endfunction
+
+// Same start and end as crl_tb_env.run, with the tests of this file and the
+// added tests between
 task automatic cover_run(crl_tb_env env, string name, int unsigned seed);
   env.seed               = seed;
   env.rng                = new(longint'(seed));
@@ -1035,7 +1057,12 @@ task automatic cover_run(crl_tb_env env, string name, int unsigned seed);
     "top_cover_rejects":    cover_test_rejects(env);
     "top_cover_order_types": cover_test_order_types(env);
     "top_cover_ports":      cover_test_ports(env);
-    default:                $fatal(1, "unknown test %s", name);
+    "top_redefine_emptied": env.test_redefine_emptied();
+    "top_redefine_new_ladder": env.test_redefine_new_ladder();
+    "top_min_auction":      env.test_min_auction();
+    default:
+      if (added_test(name)) env.test_redefine_busy(name.substr(18, name.len() - 1));
+      else $fatal(1, "unknown test %s", name);
   endcase
   env.drain(200_000, "the end of the test");
   scoreboard.finish();

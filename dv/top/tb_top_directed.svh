@@ -1461,3 +1461,484 @@ task test_pool_in_flight();
                       RsnPoolEmpty);
   expect_model_order("pool in flight, resting sell", crossed, 1, 0);
 endtask
+
+// ----------------------------------------------------------------------------
+// Instrument definitions over resting and emptied books
+// ----------------------------------------------------------------------------
+
+// Definition with the base price raised by 500 and the tick size doubled,
+// so that a price of the old ladder no longer means the same tick
+function tb_inst_def_t moved_ladder(int instrument);
+  tb_inst_def_t definition;
+  definition            = inst_table[instrument];
+  definition.base_price = definition.base_price + 500;
+  definition.tick_size  = definition.tick_size * 2;
+  return definition;
+endfunction
+
+function int last_definition(int instrument);
+  for (int i = scoreboard.journal_log.size() - 1; i >= 0; i--)
+  if (scoreboard.journal_log[i].frame.header.msg_type == MsgInstDefine &&
+        int'(scoreboard.journal_log[i].frame.body[15:0]) == instrument)
+    return int'(scoreboard.journal_log[i].gseq);
+  return -1;
+endfunction
+
+// The last definition of the instrument, right behind the message at gseq
+// behind unless that is negative, accepted or refused for its book
+function void expect_definition(string what, int instrument, int behind, bit accepted);
+  int gseq;
+  gseq = last_definition(instrument);
+  if (gseq < 0) begin
+    tb_error($sformatf("%s: no definition of instrument %0d journaled", what, instrument));
+    return;
+  end
+  if (behind >= 0 && gseq != behind + 1)
+    tb_error($sformatf("%s: definition at gseq %0d, expected right behind gseq %0d", what, gseq,
+                       behind));
+  if (accepted) expect_last_record(what, gseq, ResAdminAck, RsnNone);
+  else expect_first_reason(what, gseq, RsnBookNotEmpty);
+endfunction
+
+// Mailbox words written ahead, so that only the doorbell is left to ring
+task stage_admin(crl_frame_t frame);
+  logic [31:0] status;
+  int          polls;
+  frame.header.session = 16'(admin_session);
+  polls                = 0;
+  do begin
+    read_reg("MAILBOX_CTRL", status);
+    polls++;
+    if (polls > 20000) $fatal(1, "APB: mailbox stays full");
+  end while (status[1]);
+  for (int word = 0; word < 8; word++) write_reg("MAILBOX_DATA0", frame[32*word+:32], 0, word);
+  scoreboard.admin_sent(frame);
+endtask
+
+// Rings the staged doorbell once time has passed the stamp. With the skew
+// window holding both, the definition is stamped a few ns above a message
+// at that stamp and is released the same few cycles behind it.
+task doorbell_after(logic [63:0] stamp);
+  while (now_ns <= stamp + 64'd2) @(tick);
+  write_reg("MAILBOX_CTRL", 32'h1);
+endtask
+
+// Release watch over one step, which must release exactly two messages
+task watch_releases();
+  start_release_watcher();
+  release_log.delete();
+  release_watch = 1'b1;
+endtask
+
+function int watched_gap(string what);
+  release_watch = 1'b0;
+  if (release_log.size() != 2) begin
+    tb_error($sformatf("%s: %0d releases, expected the message and the definition", what,
+                       release_log.size()));
+    return -1;
+  end
+  $display("%s: definition released %0d cycles behind the message ahead", what,
+           int'(release_log[1] - release_log[0]));
+  return int'(release_log[1] - release_log[0]);
+endfunction
+
+// A message spends 34 cycles or more from release to its first report, so
+// a definition released at most 16 cycles behind it finds it in flight
+function void expect_in_flight(string what, int gap);
+  if (gap < 0 || gap > 16)
+    tb_error($sformatf("%s: definition released %0d cycles behind, not in flight together", what,
+                       gap));
+endfunction
+
+// Sends the frame stamped a little ahead and the staged definition just
+// above it, and checks that the two were in flight together
+task send_with_definition(string what, int session, crl_frame_t frame, crl_frame_t definition);
+  logic [63:0] stamp;
+  stage_admin(definition);
+  watch_releases();
+  stamp = now_ns + 64'd200;
+  submit_at(session, frame, stamp);
+  doorbell_after(stamp);
+  drain();
+  expect_in_flight(what, watched_gap(what));
+endtask
+
+// Each case leaves orders of instrument 4 holding slots and then asks for a
+// definition with a moved ladder, or a removal, which must be refused. The
+// old ladder must then still trade, and once the book is swept the same
+// definition is accepted.
+task test_redefine_busy(string name);
+  localparam int Inst = 4;
+  tb_inst_def_t definition;
+  longint       id;
+  int           behind;
+  int unsigned  seq;
+  quiet_links();
+  configure();
+  definition = moved_ladder(Inst);
+  behind     = -1;
+
+  // Orders that hold slots
+  case (name)
+    "buy", "sell": begin
+      submit(1, limit(Inst, (name == "buy") ? SideBuy : SideSell, 20, 10));
+      drain();
+    end
+    "iceberg": begin
+      // Two refills leave 5 visible and nothing hidden, all of it once hidden
+      submit(1, make_new_order(0, 0, Inst, SideSell, OrdIceberg, TifDay, price_at(Inst, 20), 25,
+                               10));
+      drain();
+      id = need_resting(1, Inst, 20);
+      submit(0, limit(Inst, SideBuy, 20, 20, TifIoc));
+      drain();
+      expect_model_order("busy iceberg", id, 5, 0);
+    end
+    "pre_open": begin
+      admin(make_state(Inst, StatePreOpen));
+      drain();
+      submit(1, limit(Inst, SideBuy, 20, 10));
+      submit(7, limit(Inst, SideSell, 22, 10));
+      drain();
+    end
+    "call": begin
+      admin(make_state(Inst, StateCall));
+      admin(make_ref_price(Inst, price_at(Inst, 21)));
+      drain();
+      submit(1, limit(Inst, SideBuy, 22, 10));
+      submit(7, limit(Inst, SideSell, 20, 6));
+      drain();
+      if (!scoreboard.model.crossed(Inst)) tb_error("busy call: the book does not cross");
+    end
+    "halted", "closed": begin
+      submit(1, limit(Inst, SideBuy, 20, 10));
+      submit(7, limit(Inst, SideSell, 24, 10));
+      drain();
+      admin(make_state(Inst, (name == "halted") ? StateHalted : StateClosed));
+      drain();
+    end
+    "removal": begin
+      submit(1, limit(Inst, SideBuy, 20, 10));
+      submit(7, limit(Inst, SideSell, 24, 10));
+      drain();
+      definition.defined = 1'b0;
+    end
+    "behind": ;
+    default: $fatal(1, "top_redefine_busy: unknown case %s", name);
+  endcase
+
+  // Definition, or an order that rests and the definition right behind it
+  if (name == "behind") begin
+    seq = links[1].next_seq;
+    send_with_definition("busy behind", 1, limit(Inst, SideBuy, 20, 10),
+                         make_inst_define(Inst, definition));
+    behind = journal_gseq(1, seq, MsgNewOrder);
+  end else begin
+    admin(make_inst_define(Inst, definition));
+    drain();
+  end
+  expect_definition($sformatf("busy %s", name), Inst, behind, 1'b0);
+
+  // The old ladder still trades, and the swept book takes the definition
+  admin(make_state(Inst, StateContinuous));
+  drain();
+  submit(0, limit(Inst, SideBuy, int'(cfg.NumTicks) - 1, 100, TifIoc));
+  submit(8, limit(Inst, SideSell, 0, 100, TifIoc));
+  drain();
+  if (scoreboard.model.best_tick(Inst, SideBuy) >= 0 ||
+      scoreboard.model.best_tick(Inst, SideSell) >= 0)
+    tb_error($sformatf("busy %s: the sweeps left orders in the model", name));
+  admin(make_inst_define(Inst, definition));
+  drain();
+  expect_definition($sformatf("busy %s, swept", name), Inst, -1, 1'b1);
+endtask
+
+// After the new definition: closed, no reference, and two orders that
+// cross on the new ladder in continuous trading
+task trade_moved_ladder(string what, int instrument);
+  tb_inst_def_t definition;
+  int unsigned  seq;
+  definition             = moved_ladder(instrument);
+  inst_table[instrument] = definition;
+  if (scoreboard.model.inst_state[instrument] != StateClosed || scoreboard.model.ref_valid[instrument])
+    tb_error($sformatf("%s: the model keeps state %0d and reference %0b", what,
+                       scoreboard.model.inst_state[instrument],
+                       scoreboard.model.ref_valid[instrument]));
+  admin(make_state(instrument, StateContinuous));
+  drain();
+  submit(1, limit(instrument, SideSell, 30, 6));
+  drain();
+  seq = links[0].next_seq;
+  submit(0, limit(instrument, SideBuy, 31, 4));
+  drain();
+  expect_records($sformatf("%s, fill", what), journal_gseq(0, seq, MsgNewOrder),
+                 '{record_of_kind(ResFill, need_resting(1, instrument, 30),
+                                  price_at(instrument, 30), 4, SideSell)});
+endtask
+
+// The last order of an instrument leaves its book by a cancel, a fill, an
+// uncross, a session mass cancel and cancel-on-disconnect, each on its own
+// instrument, and a definition sequenced right behind is accepted. Each
+// definition is in flight with the message ahead, except behind the
+// uncross, which is a mailbox frame too.
+task test_redefine_emptied();
+  localparam int Session = 10;
+  logic        [63:0] stamp;
+  longint             id;
+  int unsigned        seq;
+  quiet_links();
+  configure();
+
+  // Cancel
+  submit(0, limit(3, SideBuy, 20, 10));
+  drain();
+  id  = need_resting(0, 3, 20);
+  seq = links[0].next_seq;
+  send_with_definition("emptied by a cancel", 0, make_cancel(0, 0, 3, 32'(id)),
+                       make_inst_define(3, moved_ladder(3)));
+  expect_definition("emptied by a cancel", 3, journal_gseq(0, seq, MsgCancel), 1'b1);
+  trade_moved_ladder("emptied by a cancel", 3);
+
+  // Fill of the last resting orders by an IOC that is used up
+  submit(1, limit(4, SideSell, 20, 10));
+  submit(1, make_new_order(0, 0, 4, SideSell, OrdIceberg, TifDay, price_at(4, 21), 9, 3));
+  drain();
+  seq = links[0].next_seq;
+  send_with_definition("emptied by a fill", 0, limit(4, SideBuy, 21, 19, TifIoc),
+                       make_inst_define(4, moved_ladder(4)));
+  expect_definition("emptied by a fill", 4, journal_gseq(0, seq, MsgNewOrder), 1'b1);
+  trade_moved_ladder("emptied by a fill", 4);
+
+  // Uncross that fills all 13 orders on leaving call, at tick 21
+  admin(make_state(5, StateCall));
+  admin(make_ref_price(5, price_at(5, 21)));
+  drain();
+  for (int i = 0; i < 6; i++) begin
+    submit(0, limit(5, SideBuy, 22 + i / 2, 5));
+    submit(1, limit(5, SideSell, (i < 3) ? 19 : 21, 3));
+  end
+  submit(7, make_new_order(0, 0, 5, SideSell, OrdIceberg, TifDay, price_at(5, 20), 12, 4));
+  drain();
+  watch_releases();
+  admin(make_state(5, StateContinuous));
+  admin(make_inst_define(5, moved_ladder(5)));
+  drain();
+  void'(watched_gap("emptied by an uncross"));
+  expect_definition("emptied by an uncross", 5, last_state_change(5, StateContinuous), 1'b1);
+  trade_moved_ladder("emptied by an uncross", 5);
+
+  // Session mass cancel
+  submit(7, limit(6, SideBuy, 18, 10));
+  submit(7, limit(6, SideSell, 24, 10));
+  drain();
+  seq = links[7].next_seq;
+  send_with_definition("emptied by a session mass cancel", 7, make_mass_cancel(0, 0, 6),
+                       make_inst_define(6, moved_ladder(6)));
+  expect_definition("emptied by a session mass cancel", 6, journal_gseq(7, seq, MsgMassCancel),
+                    1'b1);
+  trade_moved_ladder("emptied by a session mass cancel", 6);
+
+  // Cancel-on-disconnect of the only session with orders. Its mass cancel
+  // takes the stamp of the port's last heartbeat, which is set ahead.
+  submit(Session, limit(7, SideBuy, 18, 10));
+  submit(Session, limit(7, SideSell, 24, 10));
+  drain();
+  stage_admin(make_inst_define(7, moved_ladder(7)));
+  watch_releases();
+  stamp = now_ns + 64'd400;
+  heartbeat_at(links[Session].port, stamp);
+  wait_cycles(40);
+  scoreboard.disconnect_expected[links[Session].port] = 1'b1;
+  write_reg("COD_REQUEST", 32'(Session));
+  doorbell_after(stamp);
+  drain();
+  scoreboard.disconnect_expected[links[Session].port] = 1'b0;
+  expect_in_flight("emptied by cancel-on-disconnect", watched_gap(
+                   "emptied by cancel-on-disconnect"));
+  expect_definition("emptied by cancel-on-disconnect", 7, journal_gseq(Session, 0, MsgMassCancel),
+                    1'b1);
+  trade_moved_ladder("emptied by cancel-on-disconnect", 7);
+endtask
+
+// A definition with a new base price and tick size after trading on the
+// old ladder. The instrument is closed without a reference, and orders on
+// the new ladder rest in pre-open and match in continuous trading.
+task test_redefine_new_ladder();
+  localparam int Inst = 4;
+  int unsigned     seq  [3];
+  int              new_base;
+  longint          iceberg;
+  crl_jrn_result_t fills[$];
+  quiet_links();
+  configure();
+
+  // Trading on the old ladder
+  admin(make_ref_price(Inst, price_at(Inst, 30)));
+  submit(1, limit(Inst, SideSell, 30, 10));
+  submit(7, limit(Inst, SideSell, 31, 10));
+  submit(1, limit(Inst, SideBuy, 26, 10));
+  drain();
+  submit(0, limit(Inst, SideBuy, 31, 15, TifIoc));
+  drain();
+  admin(make_admin_mass(Inst));
+  drain();
+
+  // New ladder
+  inst_table[Inst].base_price = 7300;
+  inst_table[Inst].tick_size  = 20;
+  new_base                    = inst_table[Inst].base_price;
+  admin(make_inst_define(Inst, inst_table[Inst]));
+  drain();
+  expect_definition("new ladder", Inst, -1, 1'b1);
+  if (scoreboard.model.inst_state[Inst] != StateClosed || scoreboard.model.ref_valid[Inst] ||
+      scoreboard.model.traded[Inst])
+    tb_error("new ladder: the model keeps its state, reference or last trade");
+
+  // Closed until opened, and prices checked on the new ladder
+  seq[0] = links[0].next_seq;
+  submit(0, limit(Inst, SideBuy, 10, 5));
+  drain();
+  expect_first_reason("new ladder, closed", journal_gseq(0, seq[0], MsgNewOrder),
+                      RsnStateForbids);
+  admin(make_state(Inst, StatePreOpen));
+  drain();
+  seq[1] = links[0].next_seq;
+  submit(0, make_new_order(0, 0, Inst, SideBuy, OrdLimit, TifDay, new_base + 5, 5));
+  seq[2] = links[0].next_seq;
+  submit(0, make_new_order(0, 0, Inst, SideBuy, OrdLimit, TifDay, new_base - 20, 5));
+  drain();
+  expect_first_reason("new ladder, off tick", journal_gseq(0, seq[1], MsgNewOrder), RsnOffTick);
+  expect_first_reason("new ladder, below base", journal_gseq(0, seq[2], MsgNewOrder),
+                      RsnOutsideLadder);
+
+  // Book in pre-open, then matching
+  submit(1, limit(Inst, SideSell, 12, 8));
+  submit(7, limit(Inst, SideSell, int'(cfg.NumTicks) - 1, 3));
+  if (cfg.EnIceberg)
+    submit(8, make_new_order(0, 0, Inst, SideSell, OrdIceberg, TifDay, price_at(Inst, 13), 12, 4));
+  else submit(8, limit(Inst, SideSell, 13, 12));
+  submit(0, limit(Inst, SideBuy, 10, 6));
+  submit(0, limit(Inst, SideBuy, 0, 2));
+  drain();
+  iceberg = need_resting(8, Inst, 13);
+  admin(make_state(Inst, StateContinuous));
+  admin(make_ref_price(Inst, price_at(Inst, 12)));
+  drain();
+  seq[0] = links[9].next_seq;
+  submit(9, limit(Inst, SideBuy, 13, 14));
+  fills.push_back(record_of_kind(ResFill, need_resting(1, Inst, 12), price_at(Inst, 12), 8,
+                                 SideSell));
+  if (cfg.EnIceberg) begin
+    fills.push_back(record_of_kind(ResFill, iceberg, price_at(Inst, 13), 4, SideSell, 1'b1));
+    fills.push_back(record_of_kind(ResFill, iceberg, price_at(Inst, 13), 2, SideSell));
+  end else begin
+    fills.push_back(record_of_kind(ResFill, iceberg, price_at(Inst, 13), 6, SideSell));
+  end
+  drain();
+  expect_records("new ladder, sweep", journal_gseq(9, seq[0], MsgNewOrder), fills);
+  seq[1] = links[9].next_seq;
+  submit(9, limit(Inst, SideSell, 0, 20, TifIoc));
+  drain();
+  if (scoreboard.model.best_tick(Inst, SideBuy) >= 0)
+    tb_error("new ladder: the sell IOC left bids in the model");
+  if (scoreboard.model.best_tick(Inst, SideSell) != 13 ||
+      find_resting(7, Inst, int'(cfg.NumTicks) - 1) < 0)
+    tb_error("new ladder: the asks at ticks 13 and the ladder end are not left in the model");
+endtask
+
+// ----------------------------------------------------------------------------
+// Auction at the minimum range
+// ----------------------------------------------------------------------------
+
+// Indicative of the instrument against the model's uncross on its book
+task expect_indicative(string what, int instrument);
+  int     tick;
+  int     price;
+  longint volume;
+  model_uncross(instrument, tick, price, volume);
+  publish_indicative();
+  expect_records(what, last_indicative(instrument),
+                 '{record_of_kind(ResIndicative, 0, price, volume)});
+endtask
+
+// Rounds of call on instrument 0, each leaving call for another state. The
+// crossed book reaches both ends of the ladder, so the scan runs over every
+// tick, and icebergs are in it where the build has them.
+task test_min_auction();
+  localparam int Inst = 0;
+  crl_trade_state_e exits   [4] = '{StateContinuous, StatePreOpen, StateHalted, StateClosed};
+  int               makers  [6] = '{1, 7, 8, 9, 11, 12};
+  int               last_tick;
+  if (!cfg.EnAuction) $fatal(1, "top_min_auction needs the auction feature");
+  last_tick = int'(cfg.NumTicks) - 1;
+  configure();
+
+  foreach (exits[round]) begin
+    int          tick;
+    int          price;
+    longint      volume;
+    int          seen_price;
+    longint      seen_volume;
+    longint      cancelled;
+    longint      moved;
+    tb_jrn_msg_t entry;
+    admin(make_state(Inst, StateCall));
+    admin(make_ref_price(Inst, price_at(Inst, rng.range(20, 40))));
+    drain();
+
+    // Crossed book from one ladder end to the other
+    submit(0, limit(Inst, SideBuy, last_tick, rng.range(1, 6)));
+    submit(1, limit(Inst, SideSell, 0, rng.range(1, 6)));
+    submit(7, limit(Inst, SideBuy, 26, 4));
+    submit(8, limit(Inst, SideSell, 38, 4));
+    for (int i = 0; i < 16; i++) begin
+      int session;
+      bit side;
+      int quantity;
+      session  = makers[rng.below(6)];
+      side     = i % 2;
+      quantity = rng.range(1, 12);
+      tick     = (side == SideBuy) ? rng.range(24, 44) : rng.range(20, 40);
+      if (cfg.EnIceberg && i % 4 == 3)
+        submit(session, make_new_order(0, 0, Inst, side, OrdIceberg, TifDay, price_at(Inst, tick),
+                                       quantity * 3, quantity));
+      else submit(session, limit(Inst, side, tick, quantity));
+    end
+    drain();
+    if (!scoreboard.model.crossed(Inst))
+      tb_error($sformatf("min auction: round %0d book does not cross", round));
+    expect_indicative($sformatf("min auction round %0d, indicative", round), Inst);
+
+    // Changes in call: a cancel, a sell moved below the bids, a new bid
+    cancelled = need_resting(7, Inst, 26);
+    moved     = need_resting(8, Inst, 38);
+    submit(7, make_cancel(0, 0, Inst, 32'(cancelled)));
+    submit(8, make_modify(0, 0, Inst, 32'(moved), price_at(Inst, 22), 9));
+    submit(9, limit(Inst, SideBuy, 41, 7));
+    drain();
+    expect_indicative($sformatf("min auction round %0d, indicative after changes", round), Inst);
+
+    // Uncross on leaving call
+    model_uncross(Inst, tick, price, volume);
+    admin(make_state(Inst, exits[round]));
+    drain();
+    if (!journal_entry(last_state_change(Inst, exits[round]), entry) ||
+        !uncross_summary(entry, seen_price, seen_volume))
+      tb_error($sformatf("min auction: round %0d has no ResUncross", round));
+    else if (seen_price != price || seen_volume != volume)
+      tb_error($sformatf("min auction: round %0d uncross at %0d for %0d, model %0d for %0d",
+                         round, seen_price, seen_volume, price, volume));
+    else
+      $display("min auction: round %0d uncross at tick %0d for %0d in %0d scan steps, then %0s",
+               round, tick, volume, count_records(entry, ResStep), exits[round].name());
+    if (count_records(entry, ResStep) == 0)
+      tb_error($sformatf("min auction: round %0d uncross ran no scan step", round));
+    if (scoreboard.model.crossed(Inst))
+      tb_error($sformatf("min auction: round %0d left a crossed book", round));
+
+    admin(make_admin_mass(Inst));
+    drain();
+  end
+  admin(make_state(Inst, StateContinuous));
+  drain();
+endtask
