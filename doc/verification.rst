@@ -457,8 +457,9 @@ List                   Content
 ``top.list``           top-level tests at the small build and a subset at the default
                        build, with the target measurements, four soak tests of mixed
                        traffic, journal faults and reset with replay
-                       (``dv/top/tb_top_soak.svh``), and a session defined again
-                       while retire is stalled
+                       (``dv/top/tb_top_soak.svh``), a session defined again
+                       while retire is stalled, and instrument definitions over
+                       resting and emptied books (section 6.6)
 ``core.list``          directed uncross and wide-level tests, an uncross behind a sweep,
                        books whose uncross needs all four running sums, the mass
                        cancel rate over lone icebergs, the auction rate checks,
@@ -466,8 +467,8 @@ List                   Content
                        indicative retires, op slot use beside auction scans at three
                        builds, at the small and default builds, and replay on a
                        third seed
-``min.list``           random traffic, the error test and pool exhaustion at the two
-                       minimum-range builds
+``min.list``           random traffic, the error test, pool exhaustion and auction
+                       rounds at the two minimum-range builds
 ``signoff.list``       the five formal properties and the release order invariants and
                        slot contract as concurrent assertions
 ``cover.list``         directed tests that hit test-plan cover points (section 8.3)
@@ -565,6 +566,70 @@ found the idle bound fault of design review row V3 and the undefined
 instrument rule of row V4. They leave out a cancel-on-disconnect request
 written while another is pending, counters past 2^32 and a replay range
 that wraps the ring.
+
+6.6 Instrument Definitions
+--------------------------
+
+An instrument definition, enabled or a removal, is refused with
+``RsnBookNotEmpty`` while any order of the instrument holds an order slot,
+counted once every older message has retired. One that passes returns the
+instrument to closed with no reference price and no last price. The model
+applies this rule, and the tests below make each case on instrument 4 (3
+to 7 for ``top_redefine_emptied``) of the small build. The definitions
+give the instrument a base price 500 higher and twice the tick size, so a
+definition applied by mistake changes every later price.
+
+==============================  ===================================================  ==========
+Test                            Book when the definition is checked                  Expected
+==============================  ===================================================  ==========
+top_redefine_busy_buy           one resting buy, continuous                          refused
+top_redefine_busy_sell          one resting sell, continuous                         refused
+top_redefine_busy_iceberg       one iceberg refilled twice, its 5 visible all once   refused
+                                hidden and nothing hidden left
+top_redefine_busy_pre_open      a buy and a sell resting in pre-open                 refused
+top_redefine_busy_call          a crossed book in call                               refused
+top_redefine_busy_halted        a buy and a sell resting, halted                     refused
+top_redefine_busy_closed        a buy and a sell resting, closed                     refused
+top_redefine_busy_removal       a buy and a sell resting, removal (enable clear)     refused
+top_redefine_busy_behind        an order that rests, released a few cycles ahead of  refused
+                                the definition and still in flight
+top_redefine_emptied            the last orders gone by a cancel, an IOC fill, an    accepted
+                                uncross, a session mass cancel and
+                                cancel-on-disconnect, each message sequenced right
+                                ahead of the definition
+top_redefine_new_ladder         emptied by an admin mass cancel after trading        accepted
+==============================  ===================================================  ==========
+
+Every ``top_redefine_busy`` case then opens the instrument, trades on the
+old ladder, sweeps the book and sends the same definition again, which is
+accepted. In ``top_redefine_emptied`` each message ahead is stamped a
+little in the future and the definition's doorbell is rung just after that
+time, so the skew window holds both and releases them 6 to 8 cycles apart,
+while the message is still in flight. A release gap above 16 cycles fails
+the test. The mass cancel of cancel-on-disconnect
+takes the stamp of a heartbeat sent ahead on its port. Behind the uncross
+the definition is a second mailbox frame and follows about 30 cycles
+later. After each accepted definition the instrument must be closed without
+a reference, and orders on the new ladder rest in pre-open and fill in
+continuous trading. ``top_redefine_new_ladder`` also sends prices off the
+new tick grid and below the new base, and the feed-rebuilt book is compared
+with the model's at every drain. ``top_redefine_busy_behind``,
+``top_redefine_emptied`` and ``top_redefine_new_ladder`` also run at the
+default build.
+
+6.7 Auction at the Minimum Range
+--------------------------------
+
+``top_min_auction`` and ``top_min2_auction`` run four auction rounds on the
+one instrument of the minimum-range builds, with one and two messages in
+flight. Each round puts the instrument into call, builds a book that
+crosses from tick 0 to tick 63 with icebergs among random orders, takes an
+indicative from the timer, cancels, moves and adds orders in call, takes a
+second indicative, and leaves call for continuous trading, pre-open, halted
+and closed in turn. Both indicatives and the uncross price and volume are
+compared with the model's uncross of the book, the uncross must run at
+least one scan step and leave no crossed book, and every fill is checked by
+the scoreboard.
 
 7 Mutants
 =========
@@ -810,7 +875,9 @@ Covergroup                  Bins                                                
 ``cg_message_outcome``      message kind with outcome: fill, fill and rest, fill and        every journaled message
                             cancel, rest, cancel, self-trade reduction, each reject
                             reason that the kind can meet, mass cancel with and without
-                            cancels, and acceptance of each admin message
+                            cancels, acceptance of each admin message, and an instrument
+                            definition refused with ``RsnBookNotEmpty`` or accepted for
+                            an instrument already defined
 ``cg_ingress_reject``       each ingress reject reason                                      reject reports on the report ports
 ``cg_order_type``           time in force crossed with order type                           new orders past the front checks
 ``cg_self_trade``           mode crossed with an iceberg aggressor, an iceberg resting      new orders with a self-trade cancel or
@@ -830,6 +897,12 @@ Covergroup                  Bins                                                
                             with a skew window of 0 and 10,000 ns
 ``cg_report_backpressure``  each report port stalled by its receiver                        report ports
 ==========================  ==============================================================  ==========================================
+
+A definition counts as accepted for an instrument already defined when an
+accepted definition with the enable bit set is the last accepted definition
+of that instrument in the journal since reset. Because such a definition
+passes only over an empty book, this bin is the accepted side of the
+``RsnBookNotEmpty`` rule.
 
 A halt counts as sequenced between two messages in flight when it was
 released before the message ahead of it on the instrument was committed to
@@ -855,6 +928,10 @@ top_cover_rejects          modify rejects, cancel and mass cancel of a bad instr
                            the admin rejects
 top_cover_order_types      each order type with each time in force against a resting level
 =========================  ====================================================================
+
+The two definition bins are hit by the tests of section 6.6, the refusal by
+``top_redefine_busy_*`` and the acceptance by ``top_redefine_emptied``,
+``top_redefine_new_ladder`` and every ``top_redefine_busy_*`` run.
 
 The bins below are not defined, because no run can reach them:
 
