@@ -624,12 +624,12 @@ default build.
 one instrument of the minimum-range builds, with one and two messages in
 flight. Each round puts the instrument into call, builds a book that
 crosses from tick 0 to tick 63 with icebergs among random orders, takes an
-indicative from the timer, cancels, moves and adds orders in call, takes a
-second indicative, and leaves call for continuous trading, pre-open, halted
+indicative from the timer, cancels, moves and adds orders in call with the
+timer at 60 cycles, takes a last indicative, and leaves call for continuous trading, pre-open, halted
 and closed in turn. Both indicatives and the uncross price and volume are
 compared with the model's uncross of the book, the uncross must run at
 least one scan step and leave no crossed book, and every fill is checked by
-the scoreboard.
+the scoreboard. At least two indicatives per round must be journaled.
 
 7 Mutants
 =========

@@ -621,7 +621,8 @@ function automatic void cover_message(tb_jrn_msg_t message);
                    MsgIndicative, MsgAdminMassCancel, MsgRefPrice};
 
   // A definition accepted for an instrument that is already defined
-  if (kind == MsgInstDefine && outcome == OutAccepted && instrument < int'(Cfg.NumInstruments)) begin
+  if (kind == MsgInstDefine && outcome == OutAccepted &&
+      instrument < int'(Cfg.NumInstruments)) begin
     crl_body_inst_t body;
     body = crl_body_inst_t'(message.frame.body);
     if (cover_defined[instrument]) outcome = OutRedefined;

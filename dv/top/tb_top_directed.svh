@@ -1660,7 +1660,8 @@ task trade_moved_ladder(string what, int instrument);
   int unsigned  seq;
   definition             = moved_ladder(instrument);
   inst_table[instrument] = definition;
-  if (scoreboard.model.inst_state[instrument] != StateClosed || scoreboard.model.ref_valid[instrument])
+  if (scoreboard.model.inst_state[instrument] != StateClosed ||
+      scoreboard.model.ref_valid[instrument])
     tb_error($sformatf("%s: the model keeps state %0d and reference %0b", what,
                        scoreboard.model.inst_state[instrument],
                        scoreboard.model.ref_valid[instrument]));
@@ -1869,6 +1870,7 @@ task test_min_auction();
   crl_trade_state_e exits   [4] = '{StateContinuous, StatePreOpen, StateHalted, StateClosed};
   int               makers  [6] = '{1, 7, 8, 9, 11, 12};
   int               last_tick;
+  int               indicatives;
   if (!cfg.EnAuction) $fatal(1, "top_min_auction needs the auction feature");
   last_tick = int'(cfg.NumTicks) - 1;
   configure();
@@ -1909,9 +1911,11 @@ task test_min_auction();
       tb_error($sformatf("min auction: round %0d book does not cross", round));
     expect_indicative($sformatf("min auction round %0d, indicative", round), Inst);
 
-    // Changes in call: a cancel, a sell moved below the bids, a new bid
+    // Changes in call with the indicative timer running: a cancel, a sell
+    // moved below the bids, a new bid
     cancelled = need_resting(7, Inst, 26);
     moved     = need_resting(8, Inst, 38);
+    write_reg("INDICATIVE", 60);
     submit(7, make_cancel(0, 0, Inst, 32'(cancelled)));
     submit(8, make_modify(0, 0, Inst, 32'(moved), price_at(Inst, 22), 9));
     submit(9, limit(Inst, SideBuy, 41, 7));
@@ -1941,4 +1945,12 @@ task test_min_auction();
   end
   admin(make_state(Inst, StateContinuous));
   drain();
+
+  indicatives = 0;
+  foreach (scoreboard.journal_log[i])
+    if (scoreboard.journal_log[i].frame.header.msg_type == MsgIndicative) indicatives++;
+  $display("min auction: %0d indicatives journaled", indicatives);
+  if (indicatives < 2 * $size(exits))
+    tb_error($sformatf("min auction: %0d indicatives journaled over %0d rounds", indicatives,
+                       $size(exits)));
 endtask
