@@ -600,22 +600,23 @@ top_redefine_emptied            the last orders gone by a cancel, an IOC fill, a
 top_redefine_new_ladder         emptied by an admin mass cancel after trading        accepted
 ==============================  ===================================================  ==========
 
-Every ``top_redefine_busy`` case then opens the instrument, trades on the
-old ladder, sweeps the book and sends the same definition again, which is
-accepted. In ``top_redefine_emptied`` each message ahead is stamped a
-little in the future and the definition's doorbell is rung just after that
-time, so the skew window holds both and releases them 6 to 8 cycles apart,
-while the message is still in flight. A release gap above 16 cycles fails
-the test. The mass cancel of cancel-on-disconnect
-takes the stamp of a heartbeat sent ahead on its port. Behind the uncross
-the definition is a second mailbox frame and follows about 30 cycles
-later. After each accepted definition the instrument must be closed without
-a reference, and orders on the new ladder rest in pre-open and fill in
-continuous trading. ``top_redefine_new_ladder`` also sends prices off the
-new tick grid and below the new base, and the feed-rebuilt book is compared
-with the model's at every drain. ``top_redefine_busy_behind``,
-``top_redefine_emptied`` and ``top_redefine_new_ladder`` also run at the
-default build.
+Every ``top_redefine_busy`` case then opens the instrument, sweeps both
+sides of the book with IOC orders at prices of the old ladder and sends the
+same definition again, which is accepted. In ``top_redefine_emptied`` each
+message ahead is stamped a little in the future and the definition's
+doorbell is rung just after that time, so the skew window holds both and
+releases them 6 to 8 cycles apart, while the message is still in flight. A
+release gap above 16 cycles fails the test. The mass cancel of
+cancel-on-disconnect takes the stamp of a heartbeat sent ahead on its port.
+Behind the uncross the definition is a second mailbox frame and follows
+about 30 cycles later. After each accepted definition the model must hold
+the instrument closed without a reference, and an order on the new ladder
+must fill a resting one. ``top_redefine_new_ladder`` rests orders in
+pre-open and sweeps them in continuous trading, and it also sends prices
+off the new tick grid and below the new base. The engine's trading state
+and reference and the feed-rebuilt book are compared with the model's at
+every drain. ``top_redefine_busy_behind``, ``top_redefine_emptied`` and
+``top_redefine_new_ladder`` also run at the default build.
 
 6.7 Auction at the Minimum Range
 --------------------------------
@@ -625,11 +626,12 @@ one instrument of the minimum-range builds, with one and two messages in
 flight. Each round puts the instrument into call, builds a book that
 crosses from tick 0 to tick 63 with icebergs among random orders, takes an
 indicative from the timer, cancels, moves and adds orders in call with the
-timer at 60 cycles, takes a last indicative, and leaves call for continuous trading, pre-open, halted
-and closed in turn. Both indicatives and the uncross price and volume are
-compared with the model's uncross of the book, the uncross must run at
-least one scan step and leave no crossed book, and every fill is checked by
-the scoreboard. At least two indicatives per round must be journaled.
+timer at 60 cycles, takes a last indicative, and leaves call for
+continuous trading, pre-open, halted and closed in turn. The first and the
+last indicative and the uncross price and volume are compared with the
+model's uncross of the book, the uncross must run at least one scan step
+and leave no crossed book, and every fill is checked by the scoreboard. At
+least two indicatives per round must be journaled.
 
 7 Mutants
 =========
