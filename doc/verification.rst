@@ -600,7 +600,10 @@ top_redefine_emptied            the last orders gone by a cancel, an IOC fill, a
 top_redefine_new_ladder         emptied by an admin mass cancel after trading        accepted
 ==============================  ===================================================  ==========
 
-Every ``top_redefine_busy`` case then opens the instrument, sweeps both
+Every ``top_redefine_busy`` case except the last first sends an enabled
+definition with a zero tick size, which must be refused with
+``RsnBadField``, because that check comes first. Each case then opens the
+instrument, sweeps both
 sides of the book with IOC orders at prices of the old ladder and sends the
 same definition again, which is accepted. In ``top_redefine_emptied`` each
 message ahead is stamped a little in the future and the definition's

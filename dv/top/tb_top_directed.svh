@@ -1627,6 +1627,17 @@ task test_redefine_busy(string name);
     default: $fatal(1, "top_redefine_busy: unknown case %s", name);
   endcase
 
+  // A zero tick size is refused first, as a bad field
+  if (name != "behind") begin
+    tb_inst_def_t zero_tick;
+    zero_tick           = definition;
+    zero_tick.defined   = 1'b1;
+    zero_tick.tick_size = 0;
+    admin(make_inst_define(Inst, zero_tick));
+    drain();
+    expect_first_reason($sformatf("busy %s, zero tick", name), last_definition(Inst), RsnBadField);
+  end
+
   // Definition, or an order that rests and the definition right behind it
   if (name == "behind") begin
     seq = links[1].next_seq;
