@@ -461,7 +461,11 @@ retired by then, the orders that hold slots are exactly the resting orders
 of the book in every trading state. A definition that passes replaces the
 previous one of a defined instrument and returns it to closed with no
 reference price and no last price. A removal (enable bit clear) that passes
-leaves the instrument undefined.
+leaves the instrument undefined. No uncross runs for a definition, because
+the book is empty. Every definition that passes sends ``FeedState`` with
+the state closed on the channel that the definition names, so a feed
+consumer sees the return to closed. A rejected definition, like every admin
+result, is seen by the host in the journal.
 
 A reject from the front carries the target order ID (0 for a new order),
 the instrument and the requester's session, with price and quantity 0. A
@@ -771,7 +775,9 @@ channel. Each channel's sequence number is 1 for its first event after reset
 and increases by one per event. An op emits at most one event besides a
 ``FeedTime``, and a reduce by zero emits none. ``ResUncross`` produces
 ``FeedUncross``, and each ``ResAuctionFill`` a ``FeedExecute`` or
-``FeedExecReplenish`` with flag bit 10 set and bit 9 zero.
+``FeedExecReplenish`` with flag bit 10 set and bit 9 zero. An instrument
+definition that passes produces ``FeedState`` closed on the channel it names
+(section 6.3).
 
 7.3 Journal
 -----------
@@ -1203,7 +1209,8 @@ are refused with ``pslverr``. Cancel-on-disconnect walks and indicative
 requests wait for the walk to end. The walk takes
 max(2 x NumInstruments, NumSessions, NumOrders) cycles, which is 65,536 at
 the default build. It clears the occupancy bitmaps, the session tables, the
-instrument valid bits and the in-use flag and generation of every order row.
+instrument valid bits, the order count of every instrument and the in-use
+flag and generation of every order row.
 
 An APB transfer can begin in the first cycle after ``rst_ni`` rises, and
 registers read their reset values of section 8.1 during the walk. An access
