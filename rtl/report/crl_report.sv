@@ -285,6 +285,8 @@ module crl_report #(
   logic        [         31:0] s1_time_high_q;
   logic        [         31:0] s1_units_q;
   logic                        s1_suppress_q;
+  logic                        s1_define_q;
+  logic        [ ChannelW-1:0] s1_define_channel_q;
   logic                        s2_ready;
   logic                        s1_advance;
 
@@ -313,12 +315,19 @@ module crl_report #(
       s1_time_high_q      <= head.frame.timestamp[63:32];
       s1_units_q          <= head.journal_units;
       s1_suppress_q       <= queue_out.suppress;
+      s1_define_q         <= head.first & (head.result.kind == ResAdminAck) &
+                             (head.frame.header.msg_type == MsgInstDefine);
+      s1_define_channel_q <= inst_body.channel;
     end
   end
 
+  // A definition writes the channel table in the cycle of its own read, which
+  // returns the old row, so its event takes the channel from the frame.
+  logic [ChannelW-1:0] s1_channel;
   logic [ChannelW-1:0] sequence_raddr;
 
-  assign sequence_raddr = channel_row;
+  assign s1_channel     = s1_define_q ? s1_define_channel_q : channel_row;
+  assign sequence_raddr = s1_channel;
 
   // --------------------------------------------------------------------------
   // Stage 2: channel sequence, hold and push
@@ -391,7 +400,7 @@ module crl_report #(
       feed_event_q     <= s1_feed_q;
       feed_last_beat_q <= s1_feed_last_beat_q;
       feed_time_high_q <= s1_time_high_q;
-      feed_channel_q   <= channel_row;
+      feed_channel_q   <= s1_channel;
       s2_units_q       <= s1_units_q;
       s2_suppress_q    <= s1_suppress_q;
     end

@@ -179,6 +179,14 @@ module crl_report_map #(
         feed_o.order_id   = 32'(result.state);
       end
 
+      // A definition that passes returns the instrument to closed
+      ResAdminAck: begin
+        feed_valid_o      = retire_i.first & (header.msg_type == MsgInstDefine);
+        feed_o.event_type = FeedState;
+        feed_o.flags      = '0;
+        feed_o.order_id   = 32'(StateClosed);
+      end
+
       // The volume is 64 bits, split over quantity and order_id
       ResIndicative: begin
         feed_valid_o      = 1'b1;

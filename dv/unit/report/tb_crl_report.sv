@@ -225,6 +225,7 @@ module tb_crl_report;
     crl_report_t              other;
     feed_event_t              feed;
     logic                     has_feed;
+    logic              [ 7:0] feed_channel;
     crl_body_session_t        session_body;
     crl_body_inst_t           inst_body;
 
@@ -259,6 +260,7 @@ module tb_crl_report;
     feed.time_offset     = beat.frame.timestamp[31:0];
     feed.order_id        = result.order_id;
     feed.flags[FlagSide] = result.flags.side;
+    feed_channel         = model_channel[result.instrument];
 
     case (result.kind)
       ResPlace: begin
@@ -341,6 +343,20 @@ module tb_crl_report;
         feed.flags      = '0;
       end
 
+      // A definition that passes, removal included, returns the instrument to
+      // closed on the channel it names
+      ResAdminAck: begin
+        if (beat.first && beat.frame.header.msg_type == MsgInstDefine) begin
+          inst_body       = crl_body_inst_t'(beat.frame.body);
+          has_feed        = 1'b1;
+          feed.event_type = FeedState;
+          feed.instrument = inst_body.instrument;
+          feed.order_id   = 32'(StateClosed);
+          feed.flags      = '0;
+          feed_channel    = inst_body.channel;
+        end
+      end
+
       // Volumes are 64 bits, with the upper half in order_id
       ResIndicative: begin
         has_feed          = 1'b1;
@@ -388,12 +404,12 @@ module tb_crl_report;
     if (has_feed) begin
       logic        [7:0] channel;
       feed_event_t       time_event;
-      channel = model_channel[result.instrument];
+      channel = feed_channel;
       if (!model_time_valid[channel] ||
           model_time_upper[channel] != beat.frame.timestamp[63:32]) begin
         time_event                = '0;
         time_event.event_type     = FeedTime;
-        time_event.instrument     = 16'(result.instrument);
+        time_event.instrument     = feed.instrument;
         time_event.time_offset    = beat.frame.timestamp[63:32];
         model_time_valid[channel] = 1'b1;
         model_time_upper[channel] = beat.frame.timestamp[63:32];
@@ -435,21 +451,38 @@ module tb_crl_report;
     return beat;
   endfunction
 
-  function automatic crl_retire_t define_instrument(int unsigned instrument, int unsigned channel);
+  // The front acknowledges a definition with its instrument and the state
+  // closed in the result
+  function automatic crl_retire_t define_instrument(int unsigned instrument, int unsigned channel,
+                                                    logic enable = 1'b1,
+                                                    logic [63:0] timestamp = '0);
     crl_retire_t    beat;
     crl_body_inst_t body;
     beat                       = '0;
     body                       = '0;
     body.instrument            = 16'(instrument);
     body.channel               = 8'(channel);
-    body.enable                = 1'b1;
+    body.enable                = enable;
+    body.tick_size             = 16'(enable);
+    body.lot_size              = 16'(enable);
     beat.frame.header.msg_type = MsgInstDefine;
     beat.frame.header.flags    = 8'(NumPorts);
+    beat.frame.header.session  = 16'($urandom_range(0, NumSessions - 1));
+    beat.frame.timestamp       = timestamp;
     beat.frame.body            = body;
+    beat.gseq                  = {$urandom, $urandom};
     beat.result.kind           = ResAdminAck;
+    beat.result.flags.last     = 1'b1;
+    beat.result.instrument     = 10'(instrument);
+    beat.result.order_session  = 12'(beat.frame.header.session);
+    beat.result.state          = StateClosed;
     beat.first                 = 1'b1;
     beat.last                  = 1'b1;
     return beat;
+  endfunction
+
+  function automatic logic [63:0] traffic_time();
+    return {32'h0000_00E8 + 32'($urandom_range(0, 3) == 0), $urandom};
   endfunction
 
   function automatic logic [11:0] random_session();
@@ -461,7 +494,8 @@ module tb_crl_report;
 
   function automatic crl_retire_t random_beat();
     crl_retire_t beat;
-    crl_res_kind_e kinds[12] = '{
+    crl_res_kind_e kinds[13] = '{
+        ResAdminAck,
         ResPlace,
         ResFill,
         ResCancel,
@@ -486,9 +520,9 @@ module tb_crl_report;
     beat.frame.header.flags = flags;
     beat.frame.header.session = 16'(random_session());
     beat.frame.header.session_seq = ($urandom_range(0, 7) == 0) ? 32'd0 : $urandom;
-    beat.frame.timestamp = {32'h0000_00E8 + 32'($urandom_range(0, 3) == 0), $urandom};
+    beat.frame.timestamp = traffic_time();
     beat.frame.body = {$urandom, $urandom, $urandom, $urandom};
-    beat.result.kind = kinds[$urandom_range(0, 11)];
+    beat.result.kind = kinds[$urandom_range(0, 12)];
     beat.result.reason = 8'($urandom);
     beat.result.flags = 8'($urandom);
     beat.result.instrument = 10'($urandom_range(0, NumInstruments - 1));
@@ -522,6 +556,19 @@ module tb_crl_report;
     beat.result.order_session  = 12'(resting);
     beat.result.instrument     = 10'(instrument);
     beat.frame.timestamp[63:32] = 32'h0000_00E8;
+    return beat;
+  endfunction
+
+  // A book event that always reaches the feed
+  function automatic crl_retire_t book_beat(crl_res_kind_e kind, int unsigned instrument,
+                                            logic [63:0] timestamp);
+    crl_retire_t beat;
+    beat                       = random_beat();
+    beat.frame.header.msg_type = MsgNewOrder;
+    beat.frame.timestamp       = timestamp;
+    beat.result.kind           = kind;
+    beat.result.instrument     = 10'(instrument);
+    beat.first                 = 1'b1;
     return beat;
   endfunction
 
@@ -690,6 +737,7 @@ module tb_crl_report;
   int unsigned         feed_length = 0;
   int unsigned         feed_commit_at_first = 0;
   int unsigned         feed_beat_count = 0;
+  feed_expect_t        seen_feed       [$];
 
   // The instrument field of a FeedTime is left open by the interface, so it
   // is not compared
@@ -715,6 +763,8 @@ module tb_crl_report;
         feed_event_t want;
         seen = {feed_beats[3], feed_beats[2], feed_beats[1], feed_beats[0]};
         received_feed++;
+        seen_feed.push_back('{event_data: seen, beats: feed_length, channel: feed_req.tdest,
+                              record_units: 0});
         feed_last_cycle = cycle;
         if (expect_feed.size() == 0) begin
           $error("feed: unexpected event %h", seen);
@@ -812,12 +862,131 @@ module tb_crl_report;
                         0, 5) != 0)
                     ));
         end else begin
-          send_beat(define_instrument($urandom_range(0, NumInstruments - 1), $urandom_range(0, 7)));
+          send_beat(define_instrument($urandom_range(0, NumInstruments - 1), $urandom_range(0, 7),
+                                      1'($urandom_range(0, 3) != 0), traffic_time()));
         end
       end else begin
         send_beat(random_beat());
       end
     end
+  endtask
+
+  // Checks one logged event of a channel against literal values. The order ID
+  // of a FeedState is the state, and FeedTime carries no instrument.
+  task automatic check_logged(int unsigned channel, int unsigned index, logic [7:0] event_type,
+                              int unsigned instrument, logic [31:0] time_offset);
+    int unsigned found;
+    found = 0;
+    foreach (seen_feed[entry]) begin
+      if (seen_feed[entry].channel == 8'(channel)) begin
+        if (found == index) begin
+          feed_event_t seen;
+          seen = seen_feed[entry].event_data;
+          if (seen.event_type != event_type || seen.channel_seq != index + 1 ||
+              seen.time_offset != time_offset ||
+              (event_type != FeedTime && seen.instrument != 16'(instrument)) ||
+              (event_type == FeedState && (seen.order_id != 32'(StateClosed) || seen.flags != 0))) begin
+            $error("channel %0d event %0d: %h, expected type %0d seq %0d instrument %0d time %h",
+                   channel, index, seen, event_type, index + 1, instrument, time_offset);
+            errors++;
+          end
+          return;
+        end
+        found++;
+      end
+    end
+    $error("channel %0d: event %0d never arrived", channel, index);
+    errors++;
+  endtask
+
+  function automatic int unsigned logged_count(int unsigned channel);
+    int unsigned count;
+    count = 0;
+    foreach (seen_feed[entry]) count += 32'(seen_feed[entry].channel == 8'(channel));
+    return count;
+  endfunction
+
+  // The definitions of setup_tables are the first events after reset, at
+  // time 0: channel 0 holds instruments 0 and 6
+  task automatic check_setup_feed();
+    wait_idle();
+    check_logged(0, 0, FeedTime, 0, 32'd0);
+    check_logged(0, 1, FeedState, 0, 32'd0);
+    check_logged(0, 2, FeedState, 6, 32'd0);
+  endtask
+
+  // Definitions between book events of the same instrument, of another
+  // instrument on the same channel and of another channel, back to back.
+  // Channels base to base + 2 are unused until then.
+  task automatic definition_pass(int unsigned base);
+    logic [63:0] early;
+    logic [63:0] late;
+    early = {32'h0000_00E8, 32'h0001_0000 + 32'(base)};
+    late  = {32'h0000_00E9, 32'h0000_0100 + 32'(base)};
+    wait_idle();
+    seen_feed.delete();
+
+    // First definition, then the instrument's own traffic
+    send_beat(define_instrument(3, base, 1'b1, early));
+    send_beat(book_beat(ResPlace, 3, early + 1));
+    send_beat(book_beat(ResPlace, 3, early + 2));
+
+    // Redefinition onto a new channel with traffic right behind it
+    send_beat(define_instrument(3, base + 1, 1'b1, early + 3));
+    send_beat(book_beat(ResFill, 3, early + 4));
+
+    // Definitions between events of another channel
+    send_beat(book_beat(ResPlace, 5, early + 5));
+    send_beat(define_instrument(7, base + 1, 1'b1, early + 6));
+    send_beat(book_beat(ResPlace, 5, early + 7));
+    send_beat(book_beat(ResPlace, 3, early + 8));
+
+    // Redefinition on the same channel, a new time half, a removal
+    send_beat(define_instrument(7, base + 1, 1'b1, early + 9));
+    send_beat(book_beat(ResPlace, 7, early + 10));
+    send_beat(define_instrument(3, base + 1, 1'b1, late));
+    send_beat(define_instrument(7, base + 2, 1'b0, late + 1));
+    send_beat(book_beat(ResPlace, 3, late + 2));
+    wait_idle();
+
+    check_logged(base, 0, FeedTime, 3, early[63:32]);
+    check_logged(base, 1, FeedState, 3, early[31:0]);
+    check_logged(base, 2, FeedAdd, 3, early[31:0] + 1);
+    check_logged(base, 3, FeedAdd, 3, early[31:0] + 2);
+    check_logged(base + 1, 0, FeedTime, 3, early[63:32]);
+    check_logged(base + 1, 1, FeedState, 3, early[31:0] + 3);
+    check_logged(base + 1, 3, FeedState, 7, early[31:0] + 6);
+    check_logged(base + 1, 4, FeedAdd, 3, early[31:0] + 8);
+    check_logged(base + 1, 5, FeedState, 7, early[31:0] + 9);
+    check_logged(base + 1, 6, FeedAdd, 7, early[31:0] + 10);
+    check_logged(base + 1, 7, FeedTime, 3, late[63:32]);
+    check_logged(base + 1, 8, FeedState, 3, late[31:0]);
+    check_logged(base + 1, 9, FeedAdd, 3, late[31:0] + 2);
+    check_logged(base + 2, 0, FeedTime, 7, late[63:32]);
+    check_logged(base + 2, 1, FeedState, 7, late[31:0] + 1);
+    if (logged_count(base) != 4 || logged_count(base + 1) != 10 || logged_count(base + 2) != 2) begin
+      $error("definition pass on channel %0d: %0d, %0d and %0d events", base, logged_count(base),
+             logged_count(base + 1), logged_count(base + 2));
+      errors++;
+    end
+  endtask
+
+  // Without gaps and with the feed or the ports holding the stages
+  task automatic test_definitions();
+    int unsigned saved_gap;
+    int unsigned saved_feed;
+    saved_gap  = retire_gap_percent;
+    saved_feed = feed_tready_percent;
+    retire_gap_percent = 0;
+    feed_tready_percent = 100;
+    definition_pass(200);
+    feed_tready_percent = 20;
+    definition_pass(210);
+    retire_gap_percent = 40;
+    feed_tready_percent = 60;
+    definition_pass(220);
+    retire_gap_percent  = saved_gap;
+    feed_tready_percent = saved_feed;
   endtask
 
   task automatic test_latency();
@@ -1094,6 +1263,7 @@ module tb_crl_report;
     end
     expected_feed = 0;
     feed_events = 0;
+    seen_feed.delete();
     rst_n = 1'b1;
     #1;
     if (retire_ready || reject_ready || tx_valid != '0 || feed_req.tvalid || init_done) begin
@@ -1105,6 +1275,8 @@ module tb_crl_report;
     @(negedge clk);
     ready = 1'b1;
     setup_tables();
+    check_setup_feed();
+    test_definitions();
     rejects_wanted = rejects_sent + 200;
     run_random(1000);
     wait (rejects_sent == rejects_wanted);
@@ -1153,6 +1325,8 @@ module tb_crl_report;
         feed_tready_percent = 60;
         reject_percent      = 20;
         rejects_wanted      = beats / 4;
+        check_setup_feed();
+        test_definitions();
         run_random(beats);
         wait (rejects_sent == rejects_wanted);
         wait_idle();
