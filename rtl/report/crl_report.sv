@@ -188,6 +188,7 @@ module crl_report #(
   logic              define_ack;
   logic              session_define;
   logic              inst_define;
+  logic              head_inst_define;
 
   assign session_body = crl_body_session_t'(head.frame.body);
   assign inst_body = crl_body_inst_t'(head.frame.body);
@@ -196,6 +197,8 @@ module crl_report #(
                           (32'(session_body.session) < NumSessions);
   assign inst_define    = define_ack & (head.frame.header.msg_type == MsgInstDefine) &
                           (32'(inst_body.instrument) < NumInstr);
+  assign head_inst_define = head.first & (head.result.kind == ResAdminAck) &
+                            (head.frame.header.msg_type == MsgInstDefine);
 
   logic                            session_we;
   logic         [SessionAddrW-1:0] session_waddr;
@@ -315,8 +318,7 @@ module crl_report #(
       s1_time_high_q      <= head.frame.timestamp[63:32];
       s1_units_q          <= head.journal_units;
       s1_suppress_q       <= queue_out.suppress;
-      s1_define_q         <= head.first & (head.result.kind == ResAdminAck) &
-                             (head.frame.header.msg_type == MsgInstDefine);
+      s1_define_q         <= head_inst_define;
       s1_define_channel_q <= inst_body.channel;
     end
   end

@@ -732,12 +732,12 @@ module tb_crl_report;
     end
   end
 
-  logic        [ 63:0] feed_beats     [4];
+  logic         [63:0] feed_beats               [4];
   int unsigned         feed_beat_index = 0;
   int unsigned         feed_length = 0;
   int unsigned         feed_commit_at_first = 0;
   int unsigned         feed_beat_count = 0;
-  feed_expect_t        seen_feed       [$];
+  feed_expect_t        seen_feed                [$];
 
   // The instrument field of a FeedTime is left open by the interface, so it
   // is not compared
@@ -764,7 +764,7 @@ module tb_crl_report;
         seen = {feed_beats[3], feed_beats[2], feed_beats[1], feed_beats[0]};
         received_feed++;
         seen_feed.push_back('{event_data: seen, beats: feed_length, channel: feed_req.tdest,
-                              record_units: 0});
+                            record_units: 0});
         feed_last_cycle = cycle;
         if (expect_feed.size() == 0) begin
           $error("feed: unexpected event %h", seen);
@@ -862,8 +862,13 @@ module tb_crl_report;
                         0, 5) != 0)
                     ));
         end else begin
-          send_beat(define_instrument($urandom_range(0, NumInstruments - 1), $urandom_range(0, 7),
-                                      1'($urandom_range(0, 3) != 0), traffic_time()));
+          int unsigned instrument;
+          int unsigned channel;
+          logic        enable;
+          instrument = $urandom_range(0, NumInstruments - 1);
+          channel    = $urandom_range(0, 7);
+          enable     = ($urandom_range(0, 3) != 0);
+          send_beat(define_instrument(instrument, channel, enable, traffic_time()));
         end
       end else begin
         send_beat(random_beat());
@@ -919,8 +924,9 @@ module tb_crl_report;
   // instrument on the same channel and of another channel, back to back.
   // Channels base to base + 2 are unused until then.
   task automatic definition_pass(int unsigned base);
-    logic [63:0] early;
-    logic [63:0] late;
+    logic        [63:0] early;
+    logic        [63:0] late;
+    int unsigned        counts[3];
     early = {32'h0000_00E8, 32'h0001_0000 + 32'(base)};
     late  = {32'h0000_00E9, 32'h0000_0100 + 32'(base)};
     wait_idle();
@@ -964,9 +970,10 @@ module tb_crl_report;
     check_logged(base + 1, 9, FeedAdd, 3, late[31:0] + 2);
     check_logged(base + 2, 0, FeedTime, 7, late[63:32]);
     check_logged(base + 2, 1, FeedState, 7, late[31:0] + 1);
-    if (logged_count(base) != 4 || logged_count(base + 1) != 10 || logged_count(base + 2) != 2) begin
-      $error("definition pass on channel %0d: %0d, %0d and %0d events", base, logged_count(base),
-             logged_count(base + 1), logged_count(base + 2));
+    counts = '{logged_count(base), logged_count(base + 1), logged_count(base + 2)};
+    if (counts != '{4, 10, 2}) begin
+      $error("definition pass on channel %0d: %0d, %0d and %0d events", base, counts[0], counts[1],
+             counts[2]);
       errors++;
     end
   endtask
@@ -975,14 +982,14 @@ module tb_crl_report;
   task automatic test_definitions();
     int unsigned saved_gap;
     int unsigned saved_feed;
-    saved_gap  = retire_gap_percent;
+    saved_gap = retire_gap_percent;
     saved_feed = feed_tready_percent;
     retire_gap_percent = 0;
     feed_tready_percent = 100;
     definition_pass(200);
     feed_tready_percent = 20;
     definition_pass(210);
-    retire_gap_percent = 40;
+    retire_gap_percent  = 40;
     feed_tready_percent = 60;
     definition_pass(220);
     retire_gap_percent  = saved_gap;
@@ -1178,7 +1185,10 @@ module tb_crl_report;
     end
   endtask
 
+  // The feed events of the setup definitions left without the hold, so they
+  // drain before it is turned on
   task automatic test_durable();
+    wait_idle();
     settings.durable = 1'b1;
     fork
       run_random(400);
@@ -1262,7 +1272,7 @@ module tb_crl_report;
       expect_reject[port].delete();
     end
     expected_feed = 0;
-    feed_events = 0;
+    feed_events   = 0;
     seen_feed.delete();
     rst_n = 1'b1;
     #1;
