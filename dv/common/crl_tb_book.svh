@@ -237,8 +237,10 @@ class crl_tb_book;
       tb_error($sformatf("feed: instrument %0d out of range", instrument));
       return full_time;
     end
+    // A definition's FeedState can arrive before the model has taken the
+    // definition in, and the scoreboard checks the tdest of every event
     channel = int'(model.inst_def[instrument].channel);
-    if (tdest != channel)
+    if (tdest != channel && feed.event_type != FeedState)
       tb_error($sformatf(
                "feed: tdest %0d for instrument %0d on channel %0d", tdest, instrument, channel));
     if (!(feed.event_type inside {FeedExecute, FeedExecReplenish}) ||

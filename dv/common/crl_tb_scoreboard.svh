@@ -730,12 +730,11 @@ class crl_tb_scoreboard;
   function void add_feed(crl_feed_type_e event_type, tb_jrn_msg_t message, crl_result_t result,
                          logic [7:0] flags, logic [31:0] order_field, logic [31:0] first_value,
                          logic [31:0] second_value, logic [63:0] imbalance,
-                         longint unsigned commit);
+                         longint unsigned commit, int channel = -1);
     tb_feed_t    feed;
-    int          channel;
     logic [31:0] upper;
-    channel = int'(model.inst_def[result.instrument].channel);
-    upper   = message.frame.timestamp[63:32];
+    if (channel < 0) channel = int'(model.inst_def[result.instrument].channel);
+    upper = message.frame.timestamp[63:32];
 
     if (!feed_channel_upper.exists(channel) || feed_channel_upper[channel] != upper) begin
       feed                       = '0;
@@ -834,6 +833,16 @@ class crl_tb_scoreboard;
       end
       ResState: begin
         add_feed(FeedState, message, result, '0, 32'(result.state), 0, 0, '0, commit);
+      end
+
+      // A definition returns the instrument to closed on the channel it names
+      ResAdminAck: begin
+        if (message.frame.header.msg_type == MsgInstDefine) begin
+          crl_body_inst_t body;
+          body = crl_body_inst_t'(message.frame.body);
+          add_feed(FeedState, message, result, '0, 32'(StateClosed), 0, 0, '0, commit,
+                   int'(body.channel));
+        end
       end
 
       // Volumes are 64 bits, with the upper half in order_id
