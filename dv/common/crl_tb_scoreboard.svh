@@ -206,7 +206,6 @@ class crl_tb_scoreboard;
   int unsigned             matched_reports;
   int unsigned             matched_feed;
   int unsigned             matched_time;
-  int unsigned             dropped_reports;
   int unsigned             journal_results                 [ $];
 
   // Logs for the determinism comparison
@@ -239,6 +238,30 @@ class crl_tb_scoreboard;
   longint unsigned         count_front_reject;
   longint unsigned         count_fill;
   longint unsigned         count_feed;
+  longint unsigned         report_drops;
+
+  // Port history for the disconnect checks, by receipt time in ns
+  typedef struct {
+    logic [63:0] time_ns;
+    logic [63:0] stamp;
+    bit          accepted;
+    int unsigned frame;
+  } tb_port_item_t;
+
+  typedef struct {
+    logic [63:0] time_ns;
+    int unsigned value;
+  } tb_reg_change_t;
+
+  logic            [ 63:0] now_time;
+  tb_port_item_t           port_log                        [][$];
+  int unsigned             port_frames                     [];
+  int unsigned             port_released                   [];
+  logic            [ 63:0] port_clear_time                 [];
+  tb_reg_change_t          idle_bound_log                  [ $];
+  tb_reg_change_t          skew_log                        [ $];
+  tb_reg_change_t          cod_log                         [ $];
+  int unsigned             disconnects_checked;
 
 
   function new(crl_cfg_t configuration);
@@ -250,8 +273,14 @@ class crl_tb_scoreboard;
     disconnect_expected = new[cfg.NumPorts];
     count_accept = new[cfg.NumPorts];
     count_reject = new[cfg.NumPorts];
+    port_log = new[cfg.NumPorts];
+    port_frames = new[cfg.NumPorts];
+    port_released = new[cfg.NumPorts];
+    port_clear_time = new[cfg.NumPorts];
     book.owner = this;
+    now_time = '0;
     reset();
+    engine_reset();
   endfunction
 
   // Everything in flight at a reset is lost
@@ -278,7 +307,6 @@ class crl_tb_scoreboard;
     matched_reports = 0;
     matched_feed    = 0;
     matched_time    = 0;
-    dropped_reports = 0;
     report_log.delete();
     feed_log.delete();
     feed_time_log.delete();
@@ -299,6 +327,28 @@ class crl_tb_scoreboard;
     count_front_reject = 0;
     count_fill         = 0;
     count_feed         = 0;
+    report_drops       = 0;
+    disconnects_checked = 0;
+    forget_ports();
+  endfunction
+
+  // Ports lose their history at a reset of the engine, and the registers
+  // return to their reset values
+  function void engine_reset();
+    forget_ports();
+    idle_bound_log.delete();
+    skew_log.delete();
+    cod_log.delete();
+    idle_bound_log.push_back('{time_ns: now_time, value: 0});
+    skew_log.push_back('{time_ns: now_time, value: 0});
+    foreach (port_clear_time[i]) port_clear_time[i] = now_time;
+    report_drops = 0;
+  endfunction
+
+  function void forget_ports();
+    foreach (port_log[i]) port_log[i].delete();
+    foreach (port_frames[i]) port_frames[i] = 0;
+    foreach (port_released[i]) port_released[i] = 0;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -307,6 +357,10 @@ class crl_tb_scoreboard;
 
   function void frame_sent(tb_sent_t sent);
     count_frame(sent);
+    log_receipt(sent);
+    if (sent.port < cfg.NumPorts && port_failed[sent.port] && sent.expectation == ExpSilent &&
+        reject_reported(sent))
+      report_drops++;
     if (sent.frame.header.msg_type == MsgSessionDown && sent.expectation == ExpSequenced)
       sent.frame = disconnect_frame(sent.frame);
     case (sent.expectation)
@@ -358,8 +412,51 @@ class crl_tb_scoreboard;
     endcase
   endfunction
 
+  // Every frame counts as received for the idle bound, and frames and
+  // heartbeats that pass the timestamp checks set the disconnect stamp
+  function void log_receipt(tb_sent_t sent);
+    tb_port_item_t item;
+    if (sent.port >= cfg.NumPorts) return;
+    if (sent.expectation == ExpSequenced) port_frames[sent.port]++;
+    item.time_ns  = now_time;
+    item.stamp    = sent.frame.timestamp;
+    item.accepted = sent.expectation == ExpSequenced ||
+                    (sent.expectation == ExpSilent && sent.reason == RsnNone &&
+                     sent.frame.header.msg_type == MsgHeartbeat);
+    item.frame    = port_frames[sent.port];
+    port_log[sent.port].push_back(item);
+  endfunction
+
+  // Ingress rejects that send a report when the port is in service
+  function bit reject_reported(tb_sent_t sent);
+    if (sent.frame.header.msg_type == MsgHeartbeat) return 1'b0;
+    if (sent.reason inside {RsnNone, RsnUnknownSession}) return 1'b0;
+    return !(sent.reason == RsnMalformed && sent.frame.header.session >= cfg.NumSessions);
+  endfunction
+
   function void admin_sent(crl_frame_t frame);
     admin.push_back(frame);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Register accesses seen on the APB port
+  // --------------------------------------------------------------------------
+
+  // A completed access without PSLVERR, at the edge that ends it
+  function void register_access(bit write, logic [15:0] address, logic [31:0] data);
+    case (address)
+      RegIdleBound: if (write) idle_bound_log.push_back('{time_ns: now_time, value: data});
+      RegSkew:
+      if (write) skew_log.push_back('{time_ns: now_time, value: (data > 10_000) ? 10_000 : data});
+      RegCodRequest: if (write) cod_log.push_back('{time_ns: now_time, value: 32'(data[15:0])});
+
+      // A port that reads as in service, or is returned to it, fails later
+      RegPortFailed: begin
+        for (int port = 0; port < int'(cfg.NumPorts); port++)
+        if (data[port] == write) port_clear_time[port] = now_time;
+      end
+      default: ;
+    endcase
   endfunction
 
   // --------------------------------------------------------------------------
@@ -446,8 +543,10 @@ class crl_tb_scoreboard;
       session = int'(message.frame.header.session);
       if (session < int'(cfg.NumSessions) && same_request(
               message.frame, disconnect_frame(message.frame)
-          ) && model.session_def[session].port == port)
+          ) && model.session_def[session].port == port) begin
+        check_disconnect(message, port);
         return;
+      end
     end
     if (found < 0 || !same_request(message.frame, sequenced[found].frame)) begin
       tb_error($sformatf(
@@ -476,6 +575,142 @@ class crl_tb_scoreboard;
                sequenced[found].frame.timestamp
                ));
     sequenced.delete(found);
+    port_released[port]++;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Disconnects without a session-down frame
+  // --------------------------------------------------------------------------
+
+  // Receipt time and frame time are compared within this many ns, for the
+  // cycles that ingress and the watermarks take after the gateway handshake
+  localparam longint unsigned LinkSlackNs = 32;
+
+  // Bound of the watermarks from time_i minus RegSkew, which never falls
+  function logic [63:0] skew_floor(logic [63:0] at_time);
+    logic [63:0] floor;
+    floor = '0;
+    foreach (skew_log[i]) begin
+      logic [63:0] ends;
+      if (skew_log[i].time_ns > at_time) break;
+      ends = (i + 1 < skew_log.size() && skew_log[i+1].time_ns <= at_time) ?
+              skew_log[i+1].time_ns : at_time;
+      if (ends > 64'(skew_log[i].value) && ends - 64'(skew_log[i].value) > floor)
+        floor = ends - 64'(skew_log[i].value);
+    end
+    return floor;
+  endfunction
+
+  // Times from which a disconnect of the session on the port can have been
+  // started: its requests, the last time the port was seen in service while
+  // the test fails it, and every lapse of the idle bound
+  function void disconnect_causes(int unsigned port, int session, ref logic [63:0] causes[$],
+                                  ref string kinds[$]);
+    foreach (cod_log[i]) begin
+      if (int'(cod_log[i].value) != session) continue;
+      causes.push_back(cod_log[i].time_ns);
+      kinds.push_back("request");
+    end
+    if (port_failed[port]) begin
+      causes.push_back(port_clear_time[port]);
+      kinds.push_back("failed port");
+    end
+
+    // The bound runs from the receipt of every frame or heartbeat
+    foreach (port_log[port][i]) begin
+      logic [63:0] from;
+      logic [63:0] ends;
+      from  = port_log[port][i].time_ns;
+      ends = (i + 1 < port_log[port].size()) ? port_log[port][i+1].time_ns : now_time;
+      foreach (idle_bound_log[j]) begin
+        logic [63:0] start;
+        logic [63:0] stop;
+        logic [63:0] lapse;
+        if (idle_bound_log[j].value == 0) continue;
+        start = idle_bound_log[j].time_ns;
+        stop  = (j + 1 < idle_bound_log.size()) ? idle_bound_log[j+1].time_ns : now_time;
+        lapse = from + 64'(idle_bound_log[j].value);
+        if (lapse < start) lapse = start;
+        if (lapse <= stop + LinkSlackNs && lapse <= ends + LinkSlackNs) begin
+          causes.push_back(lapse);
+          kinds.push_back("idle bound");
+          break;
+        end
+      end
+    end
+  endfunction
+
+  // The disconnect joins the port queue behind the frames it releases after,
+  // and carries the latest accepted timestamp at that point, raised to the
+  // watermark when below it. So its stamp must be that of a frame or
+  // heartbeat received between the port's last released frame and the next
+  // one, and current at or after one of its causes.
+  function void check_disconnect(tb_jrn_msg_t message, int unsigned port);
+    crl_seq_flags_t         flags;
+    int                     session;
+    int unsigned            released;
+    logic            [63:0] stamp;
+    logic            [63:0] causes  [$];
+    string                  kinds   [$];
+    string                  tried;
+    flags    = message.frame.header.flags;
+    session  = int'(message.frame.header.session);
+    released = port_released[port];
+    stamp    = message.frame.timestamp;
+    disconnect_causes(port, session, causes, kinds);
+    if (causes.size() == 0) begin
+      tb_error($sformatf(
+               "disconnect gseq %0d of session %0d on port %0d has no request, failed port or idle lapse",
+               message.gseq,
+               session,
+               port
+               ));
+      return;
+    end
+
+    // Slot -1 stands for nothing accepted since reset, with stamp 0
+    tried = "";
+    for (int slot = -1; slot < int'(port_log[port].size()); slot++) begin
+      logic [63:0] raw;
+      logic [63:0] from;
+      logic [63:0] ends;
+      if (slot >= 0 && (!port_log[port][slot].accepted || port_log[port][slot].frame != released))
+        continue;
+      if (slot < 0 && released != 0) continue;
+      raw   = (slot < 0) ? '0 : port_log[port][slot].stamp;
+      from  = (slot < 0) ? '0 : port_log[port][slot].time_ns;
+      ends = now_time;
+      for (int next = slot + 1; next < int'(port_log[port].size()); next++) begin
+        if (port_log[port][next].accepted) begin
+          ends = port_log[port][next].time_ns;
+          break;
+        end
+      end
+      foreach (causes[i]) begin
+        logic [63:0] entry;
+        if (ends + LinkSlackNs < causes[i]) continue;
+        entry = (causes[i] > from) ? causes[i] : from;
+        if (flags.late ? (stamp > raw && stamp + LinkSlackNs >= skew_floor(entry) &&
+                          stamp <= skew_floor(now_time) + LinkSlackNs) :
+                         (stamp == raw && raw + LinkSlackNs >= skew_floor(entry))) begin
+          disconnects_checked++;
+          return;
+        end
+        if (tried.len() < 400)
+          tried = {tried, $sformatf(" [%s at %0d: stamp %0d, floor %0d]", kinds[i], causes[i], raw,
+                                    skew_floor(entry))};
+      end
+    end
+    tb_error($sformatf(
+             "disconnect gseq %0d of session %0d on port %0d stamped %0d late %0b after %0d of the port's frames, expected one of%s",
+             message.gseq,
+             session,
+             port,
+             stamp,
+             flags.late,
+             released,
+             (tried == "") ? " nothing: no accepted frame or heartbeat fits a cause" : tried
+             ));
   endfunction
 
   // --------------------------------------------------------------------------
@@ -1012,7 +1247,7 @@ class crl_tb_scoreboard;
 
         // A failed port loses its queued and later reports
         if (difference != "" && port_failed[port]) begin
-          dropped_reports++;
+          report_drops++;
           ledger_gap[int'(expected_reports[want].report.session)] = 1'b1;
           expected_reports.delete(want);
           expected_port.delete(want);
@@ -1374,7 +1609,7 @@ class crl_tb_scoreboard;
       6, 9: total = messages;
       7: total = count_front_reject;
       8: total = count_fill;
-      10: return -1;
+      10: total = expected_report_drop();
       11: total = count_feed;
       12: return -1;
       13: total = 0;
@@ -1393,6 +1628,37 @@ class crl_tb_scoreboard;
 
   function longint expected_port_reject(int port);
     return (port < int'(cfg.NumPorts)) ? longint'(count_reject[port]) : -1;
+  endfunction
+
+  // Reports for a failed port are discarded and counted, so every report
+  // that the model gives the port and the gateway never takes is a drop,
+  // once the outputs have drained
+  function longint unsigned expected_report_drop();
+    longint unsigned total;
+    total = report_drops;
+    foreach (expected_port[i]) if (port_failed[expected_port[i]]) total++;
+    foreach (ingress_rejects[i])
+    if (ingress_rejects[i].port < cfg.NumPorts && port_failed[ingress_rejects[i].port]) total++;
+    return total;
+  endfunction
+
+  // Called when 1 is written to the port's bit of RegPortFailed, after the
+  // outputs have drained. The reports still owed to it were discarded.
+  function void port_returned(int unsigned port);
+    for (int i = expected_port.size() - 1; i >= 0; i--) begin
+      if (expected_port[i] != port) continue;
+      ledger_gap[int'(expected_reports[i].report.session)] = 1'b1;
+      expected_reports.delete(i);
+      expected_port.delete(i);
+      report_drops++;
+    end
+    for (int i = ingress_rejects.size() - 1; i >= 0; i--) begin
+      if (ingress_rejects[i].port != port) continue;
+      ingress_rejects.delete(i);
+      report_drops++;
+    end
+    port_failed[port]         = 1'b0;
+    disconnect_expected[port] = 1'b0;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -1418,12 +1684,14 @@ class crl_tb_scoreboard;
   function bit idle();
     return sequenced.size() == 0 && admin.size() == 0 && expected_feed.size() == 0 &&
            observed_feed.size() == 0 && observed_reports.size() == 0 &&
-           (expected_reports.size() == 0 || failed_ports_only()) &&
-           ingress_rejects.size() == 0;
+           failed_ports_only();
   endfunction
 
   function bit failed_ports_only();
     foreach (expected_port[i]) if (!port_failed[expected_port[i]]) return 1'b0;
+    foreach (ingress_rejects[i])
+    if (ingress_rejects[i].port >= cfg.NumPorts || !port_failed[ingress_rejects[i].port])
+      return 1'b0;
     return 1'b1;
   endfunction
 
@@ -1439,7 +1707,8 @@ class crl_tb_scoreboard;
     foreach (admin[i])
     tb_error($sformatf("mailbox frame type %0h never journaled", admin[i].header.msg_type));
     foreach (ingress_rejects[i])
-    tb_error($sformatf(
+    if (ingress_rejects[i].port >= cfg.NumPorts || !port_failed[ingress_rejects[i].port])
+      tb_error($sformatf(
              "ingress reject never seen: port %0d session %0d seq %0d reason %0h",
              ingress_rejects[i].port,
              ingress_rejects[i].frame.header.session,
@@ -1502,7 +1771,9 @@ class crl_tb_scoreboard;
     end
     $display(
         "scoreboard: %0d messages, %0d reports, %0d feed events matched (%0d FeedTime), %0d reports dropped on failed ports",
-        messages, matched_reports, matched_feed, matched_time, dropped_reports);
+        messages, matched_reports, matched_feed, matched_time, expected_report_drop());
+    $display("scoreboard: %0d disconnects without a session-down frame checked against their port",
+             disconnects_checked);
     $display(
         "scoreboard: %0d resting orders compared in the engine, %0d orders checked for conservation",
         engine_orders, ledger_orders);

@@ -1006,6 +1006,7 @@ task automatic probe_book_run(crl_tb_env env, string name, int unsigned seed);
   endcase
   env.backpressure(100, 0, 100, 2);
   env.drain(400_000, "the end of the test");
+  check_report_drop(env, "probe_book");
   scoreboard.finish();
   probe_summary(name);
 endtask

@@ -109,7 +109,7 @@ endfunction
 
 // Counters against the scoreboard's counts, read with heartbeats stopped so
 // that they hold still
-task automatic link_check_counters(crl_tb_env env, longint unsigned drops);
+task automatic link_check_counters(crl_tb_env env);
   for (int port = 0; port < int'(env.cfg.NumPorts); port++) port_heartbeat_interval[port] = 0;
   env.wait_cycles(200);
   env.drain(100_000, "outputs before the counters");
@@ -117,7 +117,7 @@ task automatic link_check_counters(crl_tb_env env, longint unsigned drops);
     longint          expected;
     longint unsigned value;
     if (index == 12) continue;
-    expected = (index == 10) ? longint'(drops) : scoreboard.expected_counter(index);
+    expected = scoreboard.expected_counter(index);
     env.read_counter(link_counter_name(index), value);
     $display("probe_link: counter %-18s %0d, expected %0d", link_counter_name(index), value,
              expected);
@@ -202,7 +202,7 @@ task automatic probe_link_throttle(crl_tb_env env);
   link_burst(env, 4, 3, 2);
   env.drain(100_000, "the refilled bucket");
   $display("probe_link: %0d frames throttled", scoreboard.count_throttled);
-  link_check_counters(env, 0);
+  link_check_counters(env);
 endtask
 
 // ----------------------------------------------------------------------------
@@ -401,7 +401,7 @@ task automatic probe_link_idle_cod(crl_tb_env env);
 
   env.write_reg("IDLE_BOUND", 32'd0);
   link_keepalive = 1'b0;
-  link_check_counters(env, 0);
+  link_check_counters(env);
 endtask
 
 // Both ports send heartbeats only, which must keep them in service under the
@@ -437,26 +437,12 @@ task automatic probe_link_idle_heartbeat(crl_tb_env env);
   if (link_resting(0) != 1) tb_error("silent port 1: the order of session 0 is gone");
   if (link_resting(1) != 0) tb_error("silent port 1: the order of session 1 still rests");
   env.write_reg("IDLE_BOUND", 32'd0);
-  link_check_counters(env, 0);
+  link_check_counters(env);
 endtask
 
 // ----------------------------------------------------------------------------
 // Failed port returned to service
 // ----------------------------------------------------------------------------
-
-// Expected reports of a failed port that the scoreboard still holds
-function automatic int link_take_leftovers(int port);
-  int count;
-  count = 0;
-  for (int i = scoreboard.expected_port.size() - 1; i >= 0; i--) begin
-    if (int'(scoreboard.expected_port[i]) != port) continue;
-    scoreboard.ledger_gap[int'(scoreboard.expected_reports[i].report.session)] = 1'b1;
-    scoreboard.expected_reports.delete(i);
-    scoreboard.expected_port.delete(i);
-    count++;
-  end
-  return count;
-endfunction
 
 // Port 1 takes a beat every 400 cycles until the output timeout fails it,
 // while port 0 keeps filling port 1's orders. The port is then returned to
@@ -467,9 +453,7 @@ task automatic probe_link_port_return(crl_tb_env env);
   int                     first;
   longint unsigned        failed_reports;
   longint unsigned        start;
-  longint unsigned        drops;
   longint unsigned        earlier;
-  int                     leftovers;
   logic            [31:0] data;
 
   env.port_timeout = 2000;
@@ -554,19 +538,15 @@ task automatic probe_link_port_return(crl_tb_env env);
              ));
 
   // Discarded reports are counted, the silent reject among them
-  leftovers = link_take_leftovers(1);
-  drops     = longint'(scoreboard.dropped_reports) + longint'(leftovers) + 1;
-  $display("probe_link: %0d reports dropped while matching, %0d never sent",
-           scoreboard.dropped_reports, leftovers);
-  link_check_counters(env, drops);
+  $display("probe_link: %0d reports discarded for port 1", scoreboard.expected_report_drop());
+  link_check_counters(env);
   for (int port = 0; port < int'(env.cfg.NumPorts); port++)
     port_heartbeat_interval[port] = env.heartbeat_interval;
 
   // Back in service
   env.write_reg("PORT_FAILED", 32'h2);
   env.expect_status_bit("PORT_FAILED", 1, 1'b0, 2);
-  scoreboard.port_failed[1]         = 1'b0;
-  scoreboard.disconnect_expected[1] = 1'b0;
+  scoreboard.port_returned(1);
   env.write_reg("IRQ_STATUS", 32'h4);
   env.wait_cycles(4);
   if (host_irq) tb_error("port return: irq_o high after the port-failed status was cleared");
@@ -584,7 +564,7 @@ task automatic probe_link_port_return(crl_tb_env env);
              "port return: %0d reports on port 1 after its return, expected 10 or more",
              port_reports[1] - earlier
              ));
-  link_check_counters(env, drops);
+  link_check_counters(env);
 endtask
 
 // ----------------------------------------------------------------------------
@@ -682,7 +662,7 @@ task automatic probe_link_relogon_walk(crl_tb_env env);
   env.submit_reject(8, env.limit(3, SideBuy, 4, 1), RsnSessionDisabled);
   env.submit_reject(10, env.limit(3, SideBuy, 4, 1), RsnSessionDisabled);
   env.backpressure(100, 0, 100, 2);
-  link_check_counters(env, 0);
+  link_check_counters(env);
 endtask
 
 // ----------------------------------------------------------------------------
@@ -764,7 +744,7 @@ task automatic probe_link_ring_lag(crl_tb_env env);
   link_host_running = 1'b0;
   env.wait_cycles(200);
   env.hold_read_pointer = 1'b0;
-  link_check_counters(env, 0);
+  link_check_counters(env);
 endtask
 
 // ----------------------------------------------------------------------------
@@ -801,7 +781,7 @@ task automatic probe_link_skew_writes(crl_tb_env env);
   $display("probe_link: %0d skew writes, %0d late entries, %0d messages", writes,
            scoreboard.count_late, scoreboard.messages);
   if (scoreboard.count_late == 0) tb_error("skew writes: no frame was raised");
-  link_check_counters(env, 0);
+  link_check_counters(env);
 endtask
 
 // The journal stops, so the control port holds every mailbox frame until the
@@ -848,7 +828,7 @@ task automatic probe_link_mailbox_full(crl_tb_env env);
   env.expect_status_bit("IRQ_STATUS", 1, 1'b1, 2);
   env.write_reg("IRQ_STATUS", 32'h2);
   env.expect_status_bit("IRQ_STATUS", 1, 1'b0, 2);
-  link_check_counters(env, 0);
+  link_check_counters(env);
 endtask
 
 // ----------------------------------------------------------------------------
@@ -977,7 +957,7 @@ task automatic probe_link_port_burst(crl_tb_env env);
       tb_error($sformatf("burst round %0d: %0d frames raised, expected all", round, late));
   end
   env.backpressure(100, 0, 100, 2);
-  link_check_counters(env, 0);
+  link_check_counters(env);
 endtask
 
 // ----------------------------------------------------------------------------
@@ -1019,5 +999,6 @@ task automatic probe_link_run(crl_tb_env env, string name, int unsigned seed);
     default:                      $fatal(1, "unknown test %s", name);
   endcase
   env.drain(200_000, "the end of the test");
+  check_report_drop(env, "probe_link");
   scoreboard.finish();
 endtask

@@ -3,6 +3,9 @@
 // Session redefinition while retire is stalled
 // ============================================================================
 
+// Scoreboard monitor, compiled into every build with this file
+`include "tb_top_monitor.svh"
+
 function automatic bit sess_test(string name);
   return name == "top_session_redefine_stalled";
 endfunction
@@ -73,5 +76,6 @@ task automatic sess_run(crl_tb_env env, string name, int unsigned seed);
     default:                        $fatal(1, "unknown test %s", name);
   endcase
   env.drain(200_000, "the end of the test");
+  check_report_drop(env, "sess");
   scoreboard.finish();
 endtask

@@ -652,7 +652,7 @@ task automatic soak_counters(crl_tb_env env);
   env.expect_counter("FILL", scoreboard.count_fill);
   env.expect_counter("FEED_EVENT", scoreboard.feed_log.size());
   env.expect_counter("JOURNAL_RETRY", mem_errors_sent);
-  env.expect_counter("REPORT_DROP", 0);
+  env.expect_counter("REPORT_DROP", scoreboard.expected_report_drop());
 endtask
 
 // Late frames by port and pool-empty rejects, from the journal
