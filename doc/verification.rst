@@ -45,7 +45,14 @@ APB driver                 ``crl_tb_apb.sv``           Register access. Addresse
 Reference model            ``crl_tb_model.svh``        Transaction-level matching engine
 Scoreboard                 ``crl_tb_scoreboard.svh``   Parses the journal ring and compares every
                                                        result record, report and feed event with
-                                                       the reference model
+                                                       the reference model. The stamp and place
+                                                       in the port's order of every disconnect
+                                                       without a session-down frame are checked
+                                                       against the frames and heartbeats sent on
+                                                       the port and the idle bound, skew and
+                                                       requests seen on APB. Reports that a
+                                                       failed port never takes are counted as
+                                                       the expected ``report_drop``.
 =========================  ==========================  ==========================================
 
 Unit testbenches exist for the common cells, the ingress, the sequencer, the
