@@ -261,6 +261,7 @@ class crl_tb_scoreboard;
   tb_reg_change_t          idle_bound_log                  [ $];
   tb_reg_change_t          skew_log                        [ $];
   tb_reg_change_t          cod_log                         [ $];
+  logic            [ 63:0] disconnect_entry[int];
   int unsigned             disconnects_checked;
 
 
@@ -349,6 +350,7 @@ class crl_tb_scoreboard;
     foreach (port_log[i]) port_log[i].delete();
     foreach (port_frames[i]) port_frames[i] = 0;
     foreach (port_released[i]) port_released[i] = 0;
+    disconnect_entry.delete();
   endfunction
 
   // --------------------------------------------------------------------------
@@ -620,7 +622,7 @@ class crl_tb_scoreboard;
     foreach (port_log[port][i]) begin
       logic [63:0] from;
       logic [63:0] ends;
-      from  = port_log[port][i].time_ns;
+      from = port_log[port][i].time_ns;
       ends = (i + 1 < port_log[port].size()) ? port_log[port][i+1].time_ns : now_time;
       foreach (idle_bound_log[j]) begin
         logic [63:0] start;
@@ -640,11 +642,12 @@ class crl_tb_scoreboard;
     end
   endfunction
 
-  // The disconnect joins the port queue behind the frames it releases after,
-  // and carries the latest accepted timestamp at that point, raised to the
-  // watermark when below it. So its stamp must be that of a frame or
-  // heartbeat received between the port's last released frame and the next
-  // one, and current at or after one of its causes.
+  // A disconnect enters its port's queue with the latest accepted timestamp,
+  // raised to the watermark when below it. Its stamp must therefore be that
+  // of a frame or heartbeat received between the port's frames released on
+  // either side of it, and still current when one of its causes arose. A
+  // cause older than the session's previous disconnect is spent, because
+  // the session was disabled then.
   function void check_disconnect(tb_jrn_msg_t message, int unsigned port);
     crl_seq_flags_t         flags;
     int                     session;
@@ -679,7 +682,7 @@ class crl_tb_scoreboard;
       if (slot < 0 && released != 0) continue;
       raw   = (slot < 0) ? '0 : port_log[port][slot].stamp;
       from  = (slot < 0) ? '0 : port_log[port][slot].time_ns;
-      ends = now_time;
+      ends  = now_time;
       for (int next = slot + 1; next < int'(port_log[port].size()); next++) begin
         if (port_log[port][next].accepted) begin
           ends = port_log[port][next].time_ns;
@@ -689,11 +692,14 @@ class crl_tb_scoreboard;
       foreach (causes[i]) begin
         logic [63:0] entry;
         if (ends + LinkSlackNs < causes[i]) continue;
+        if (disconnect_entry.exists(session) && causes[i] + LinkSlackNs < disconnect_entry[session])
+          continue;
         entry = (causes[i] > from) ? causes[i] : from;
         if (flags.late ? (stamp > raw && stamp + LinkSlackNs >= skew_floor(entry) &&
                           stamp <= skew_floor(now_time) + LinkSlackNs) :
                          (stamp == raw && raw + LinkSlackNs >= skew_floor(entry))) begin
           disconnects_checked++;
+          disconnect_entry[session] = entry;
           return;
         end
         if (tried.len() < 400)

@@ -26,5 +26,6 @@ task automatic check_report_drop(crl_tb_env env, string who);
            scoreboard.expected_report_drop());
   if (value != scoreboard.expected_report_drop())
     tb_error($sformatf(
-             "counter REPORT_DROP reads %0d, expected %0d", value, scoreboard.expected_report_drop()));
+             "counter REPORT_DROP reads %0d, expected %0d", value, scoreboard.expected_report_drop()
+             ));
 endtask
