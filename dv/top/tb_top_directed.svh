@@ -373,7 +373,7 @@ task test_counters();
   expect_counter("FRONT_REJECT", front);
   expect_counter("FILL", fills);
   expect_counter("RETIRE_MSG", scoreboard.messages);
-  expect_counter("REPORT_DROP", 0);
+  expect_counter("REPORT_DROP", scoreboard.expected_report_drop());
   expect_counter("FEED_EVENT", scoreboard.feed_log.size());
   expect_counter("JOURNAL_RETRY", expected_retry);
   expect_counter("REPLAY_MISMATCH", 0);
