@@ -1080,8 +1080,11 @@ class crl_tb_scoreboard;
       ResAdminAck: begin
         if (message.frame.header.msg_type == MsgInstDefine) begin
           crl_body_inst_t body;
-          body = crl_body_inst_t'(message.frame.body);
-          add_feed(FeedState, message, result, '0, 32'(StateClosed), 0, 0, '0, commit,
+          crl_result_t    defined;
+          body               = crl_body_inst_t'(message.frame.body);
+          defined            = result;
+          defined.instrument = InstW'(body.instrument);
+          add_feed(FeedState, message, defined, '0, 32'(StateClosed), 0, 0, '0, commit,
                    int'(body.channel));
         end
       end
