@@ -73,6 +73,37 @@ module crl_risk #(
   endfunction
 
   // --------------------------------------------------------------------------
+  // Initialization walk
+  // --------------------------------------------------------------------------
+
+  // RAM rows survive a reset, so the walk clears the session table and both
+  // count tables, which are no deeper than the longer of the two.
+  localparam int unsigned WalkRows = (Cfg.NumSessions > Cfg.NumInstruments) ?
+      Cfg.NumSessions : Cfg.NumInstruments;
+  localparam int unsigned WalkBits = clog2_min1(WalkRows);
+
+  typedef logic [WalkBits-1:0] walk_row_t;
+
+  localparam walk_row_t LastWalkRow = walk_row_t'(WalkRows - 1);
+
+  logic      walking_q;
+  walk_row_t walk_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walking_q  <= 1'b1;
+      walk_row_q <= '0;
+    end else if (walking_q) begin
+      walk_row_q <= walk_row_q + 1'b1;
+      if (walk_row_q == LastWalkRow) begin
+        walking_q <= 1'b0;
+      end
+    end
+  end
+
+  assign init_done_o = ~walking_q;
+
+  // --------------------------------------------------------------------------
   // Session table and global settings
   // --------------------------------------------------------------------------
 
@@ -91,7 +122,8 @@ module crl_risk #(
   ) u_session (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .init_done_o     (init_done_o),
+      .walk_i          (walking_q),
+      .walk_row_i      (SessionW'(walk_row_q)),
       .read_i          (session_read),
       .index_i         (session_index),
       .permissions_o   (session_permissions),
@@ -246,9 +278,13 @@ module crl_risk #(
   logic             [           7:0] msg_type;
   logic                              passed;
   logic                              needs_slot;
+  logic                              checks_book;
   logic                              at_head;
   logic                              output_free;
   logic                              pool_empty;
+  logic                              count_ready;
+  logic                              count_held;
+  logic                              book_not_empty;
   logic             [SettleBits-1:0] settle_q;
 
   assign header = head.frame.header;
@@ -261,12 +297,15 @@ module crl_risk #(
 
   assign passed = verdict.reason == RsnNone;
   assign needs_slot = passed & (msg_type == MsgNewOrder);
+  assign checks_book = passed & (msg_type == MsgInstDefine);
   assign at_head = rob_head_i == head.rob_index;
   assign output_free = ~book_valid_o | book_ready_i;
   assign pool_empty  = needs_slot & ~alloc_valid_i & at_head &
       (settle_q == SettleBits'(PoolSettleCycles));
+  assign book_not_empty = checks_book & count_held;
 
-  assign advance = verdict_valid & output_free & (~needs_slot | alloc_valid_i | pool_empty);
+  assign advance = verdict_valid & output_free & (~needs_slot | alloc_valid_i | pool_empty) &
+      (~checks_book | count_ready);
   assign alloc_pop_o = advance & needs_slot & alloc_valid_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -278,6 +317,29 @@ module crl_risk #(
       settle_q <= settle_q + 1'b1;
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Orders held per instrument
+  // --------------------------------------------------------------------------
+
+  // A definition that passed its checks waits at the reorder buffer head
+  // until the count tables have settled on every older retire beat.
+  crl_risk_count #(
+      .Cfg(Cfg)
+  ) u_count (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .walk_i            (walking_q),
+      .walk_row_i        (SessionW'(walk_row_q)),
+      .take_i            (alloc_pop_o),
+      .take_instrument_i (InstW'(new_body.instrument)),
+      .retire_valid_i    (retire_valid_i),
+      .retire_i          (retire_i),
+      .probe_i           (verdict_valid & checks_book & at_head),
+      .probe_instrument_i(InstW'(mass_body.instrument)),
+      .probe_ready_o     (count_ready),
+      .probe_held_o      (count_held)
+  );
 
   // --------------------------------------------------------------------------
   // Book message
@@ -372,12 +434,17 @@ module crl_risk #(
   crl_result_t result;
   logic        reject;
 
-  assign reject = ~passed | pool_empty;
+  assign reject = ~passed | pool_empty | book_not_empty;
 
   always_comb begin
-    result               = '0;
-    result.kind          = reject ? ResReject : ResAdminAck;
-    result.reason        = pool_empty ? RsnPoolEmpty : verdict.reason;
+    result        = '0;
+    result.kind   = reject ? ResReject : ResAdminAck;
+    result.reason = verdict.reason;
+    if (pool_empty) begin
+      result.reason = RsnPoolEmpty;
+    end else if (book_not_empty) begin
+      result.reason = RsnBookNotEmpty;
+    end
     result.flags.last    = 1'b1;
     result.order_session = SessionW'(header.session);
     result.state         = StateClosed;
@@ -454,6 +521,13 @@ module crl_risk #(
 
   a_pool_empty_at_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pool_empty |-> at_head);
+
+  a_define_settled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      advance && checks_book |-> at_head && count_ready);
+
+  a_no_traffic_in_walk :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walking_q |-> !in_ready_o && !advance);
 
   logic             seen_q;
   logic [GseqW-1:0] last_gseq_q;

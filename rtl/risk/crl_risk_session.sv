@@ -6,9 +6,12 @@
 module crl_risk_session #(
     parameter crl_pkg::crl_cfg_t Cfg = crl_pkg::CfgDefault
 ) (
-    input  logic clk_i,
-    input  logic rst_ni,
-    output logic init_done_o,
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Initialization walk, as wide as the widest table of the unit
+    input logic                         walk_i,
+    input logic [crl_pkg::SessionW-1:0] walk_row_i,
 
     input  logic                          read_i,
     input  logic [ crl_pkg::SessionW-1:0] index_i,
@@ -27,34 +30,11 @@ module crl_risk_session #(
 
   typedef logic [AddrBits-1:0] addr_t;
 
-  localparam addr_t LastRow = addr_t'(Rows - 1);
-
   typedef struct packed {
     logic [7:0]           permissions;
     logic [GroupW-1:0]    stp_group;
     logic [NotionalW-1:0] notional_limit;
   } row_t;
-
-  // --------------------------------------------------------------------------
-  // Initialization walk
-  // --------------------------------------------------------------------------
-
-  logic  walking_q;
-  addr_t walk_row_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      walking_q  <= 1'b1;
-      walk_row_q <= '0;
-    end else if (walking_q) begin
-      walk_row_q <= walk_row_q + 1'b1;
-      if (walk_row_q == LastRow) begin
-        walking_q <= 1'b0;
-      end
-    end
-  end
-
-  assign init_done_o = ~walking_q;
 
   // --------------------------------------------------------------------------
   // Definitions from the retire stream
@@ -80,6 +60,9 @@ module crl_risk_session #(
   // --------------------------------------------------------------------------
 
   row_t read_row;
+  logic walk_write;
+
+  assign walk_write = walk_i & (32'(walk_row_i) < Rows);
 
   crl_ram_1r1w #(
       .Depth(Rows),
@@ -89,9 +72,9 @@ module crl_risk_session #(
       .re_i   (read_i),
       .raddr_i(addr_t'(index_i)),
       .rdata_o(read_row),
-      .we_i   (walking_q | define),
-      .waddr_i(walking_q ? walk_row_q : addr_t'(definition.session)),
-      .wdata_i(walking_q ? '0 : defined_row)
+      .we_i   (walk_write | define),
+      .waddr_i(walk_i ? addr_t'(walk_row_i) : addr_t'(definition.session)),
+      .wdata_i(walk_i ? '0 : defined_row)
   );
 
   assign permissions_o    = read_row.permissions;
@@ -116,7 +99,20 @@ module crl_risk_session #(
       define |-> 32'(definition.session) < Rows);
 
   a_no_define_in_walk :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) walking_q |-> !define);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_i |-> !define);
+
+  int walk_rows_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_rows_q <= 0;
+    end else if (walk_write) begin
+      walk_rows_q <= walk_rows_q + 1;
+    end
+  end
+
+  a_walk_covers_table :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(walk_i) |-> walk_rows_q >= Rows);
 `endif
 
 endmodule

@@ -50,6 +50,12 @@ module tb_crl_risk #(
     logic [47:0] limit;
   } session_t;
 
+  // An order that holds a slot in the model of the book
+  typedef struct {
+    int id;
+    int session;
+  } held_t;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   int unsigned seed = 1;
@@ -178,6 +184,17 @@ module tb_crl_risk #(
   int       session_down_seen = 0;
   int       reasons_seen            [int];
 
+  // Book outcomes, chosen in sequence order and retired as result beats
+  held_t       held        [int][$];
+  crl_result_t beat_plan   [int][$];
+  int          rest_percent = 50;
+  int          fill_percent = 30;
+  int          cancel_percent = 50;
+  int          book_not_empty_seen = 0;
+  int          written_before_reset = 0;
+  int          same_row_overlaps = 0;
+  int          two_row_overlaps = 0;
+
   function automatic bit feature(string name);
     case (name)
       "auction": return Cfg.EnAuction;
@@ -223,6 +240,112 @@ module tb_crl_risk #(
   function automatic void ladder_of(int instrument, ref crl_book_msg_t book);
     book.base_price = instruments[instrument].base;
     book.tick_size  = instruments[instrument].tick;
+  endfunction
+
+  function automatic int held_count(int instrument);
+    return held.exists(instrument) ? held[instrument].size() : 0;
+  endfunction
+
+  function automatic int held_total();
+    int total = 0;
+    foreach (held[instrument]) total += held[instrument].size();
+    return total;
+  endfunction
+
+  function automatic held_t take_held(int instrument);
+    int    pick = $urandom_range(0, held[instrument].size() - 1);
+    held_t order = held[instrument][pick];
+    held[instrument].delete(pick);
+    return order;
+  endfunction
+
+  function automatic crl_result_t plan_beat(crl_res_kind_e kind, int instrument, int order_id,
+                                            crl_pool_op_e pool_op);
+    crl_result_t result;
+    result            = '0;
+    result.kind       = kind;
+    result.instrument = InstW'(instrument);
+    result.order_id   = OrderIdW'(order_id);
+    result.pool_op    = pool_op;
+    return result;
+  endfunction
+
+  // Results of a book message. Only the instrument and the slot returns
+  // matter to the front: a new order takes a slot and either rests or frees
+  // it, fills free the slots of the resting orders that they fill in full,
+  // and cancels free the slots of what they cancel.
+  function automatic void plan_book(int index, crl_book_msg_t book, int session);
+    crl_result_t beats    [$];
+    crl_result_t beat;
+    int          instrument = int'(book.instrument);
+    held_t       order;
+    if (!held.exists(instrument)) held[instrument] = {};
+
+    case (book.kind)
+      BkNew: begin
+        while (held_count(instrument) != 0 && $urandom_range(0, 99) < fill_percent) begin
+          order = take_held(instrument);
+          beat = plan_beat(ResFill, instrument, book.order_id, PoolNone);
+          beat.contra_id = OrderIdW'(order.id);
+          beat.free_contra = 1'b1;
+          beats.push_back(beat);
+        end
+        if ($urandom_range(0, 99) < rest_percent && held_total() < Cfg.NumOrders - 1) begin
+          beats.push_back(plan_beat(ResPlace, instrument, book.order_id, PoolLink));
+          held[instrument].push_back('{int'(book.order_id), session});
+        end else begin
+          beat = plan_beat(ResCancel, instrument, book.order_id, PoolFree);
+          if (held_count(instrument) != 0 && $urandom_range(0, 99) < fill_percent) begin
+            order = take_held(instrument);
+            beat.kind = ResFill;
+            beat.contra_id = OrderIdW'(order.id);
+            beat.free_contra = 1'b1;
+          end
+          beats.push_back(beat);
+        end
+      end
+      BkCancel, BkModify: begin
+        beat = plan_beat(ResNone, instrument, book.order_id, PoolNone);
+        if (held_count(instrument) != 0 && $urandom_range(0, 99) < cancel_percent) begin
+          order = take_held(instrument);
+          beat.kind = ResCancel;
+          beat.order_id = OrderIdW'(order.id);
+          beat.pool_op = PoolUnlinkFree;
+          if (book.kind == BkModify && held_count(instrument) != 0 &&
+              $urandom_range(0, 1) == 0) begin
+            order = take_held(instrument);
+            beat.kind = ResFill;
+            beat.contra_id = OrderIdW'(order.id);
+            beat.free_contra = 1'b1;
+          end
+        end
+        beats.push_back(beat);
+      end
+      BkMassInstrument: begin
+        while (held_count(instrument) != 0) begin
+          order = held[instrument].pop_front();
+          beats.push_back(plan_beat(ResCancel, instrument, order.id, PoolUnlinkFree));
+        end
+        beats.push_back(plan_beat(ResMassDone, instrument, 0, PoolNone));
+      end
+      BkMassSession: begin
+        foreach (held[row]) begin
+          for (int position = held[row].size() - 1; position >= 0; position--) begin
+            if (held[row][position].session == session) begin
+              beats.push_back(plan_beat(ResCancel, row, held[row][position].id, PoolUnlinkFree));
+              held[row].delete(position);
+            end
+          end
+        end
+        beats.push_back(plan_beat(ResMassDone, 0, 0, PoolNone));
+      end
+      default: begin
+        beats.push_back(plan_beat(ResState, instrument, 0, PoolNone));
+      end
+    endcase
+
+    foreach (beats[position]) beats[position].flags.last = position == beats.size() - 1;
+    beat_plan[index] = beats;
   endfunction
 
   function automatic void predict(ref expect_t entry);
@@ -366,6 +489,7 @@ module tb_crl_risk #(
         if (instrument >= Cfg.NumInstruments) reason = RsnBadInstrument;
         else if (define.enable && (define.tick_size == 0 || define.lot_size == 0))
           reason = RsnBadField;
+        else if (held_count(instrument) != 0) reason = RsnBookNotEmpty;
         else begin
           instruments[instrument] = '{
               define.enable,
@@ -421,6 +545,9 @@ module tb_crl_risk #(
       if (frame.header.msg_type == MsgCancel || frame.header.msg_type == MsgModify) begin
         entry.rob.result.order_id = modify.order_id;
       end
+      beat_plan[int'(entry.msg.gseq)-1] = '{entry.rob.result};
+    end else begin
+      plan_book(int'(entry.msg.gseq) - 1, book, session);
     end
     if (!reasons_seen.exists(reason)) reasons_seen[reason] = 0;
     reasons_seen[reason]++;
@@ -613,14 +740,6 @@ module tb_crl_risk #(
     end
   endfunction
 
-  function automatic crl_result_t book_result();
-    crl_result_t result;
-    result = '0;
-    result.kind = ResPlace;
-    result.flags.last = 1'b1;
-    return result;
-  endfunction
-
   // verilator lint_on WIDTHTRUNC
   // verilator lint_on WIDTHEXPAND
 
@@ -630,7 +749,9 @@ module tb_crl_risk #(
 
   int next_rob_index = 0;
   int book_ready_percent = 85;
+  int retire_percent = 85;
   int credit_limit = Cfg.MaxInFlight;
+  int beat_index = 0;
 
   always @(posedge clk) begin
     int index;
@@ -663,6 +784,12 @@ module tb_crl_risk #(
             pool_empty_seen++;
             if (retired != index)
               fail($sformatf("gseq %0d rejected for the pool away from the head", index + 1));
+          end
+          if (rob_entry.frame.header.msg_type == MsgInstDefine &&
+              expected[index].rob.result.reason inside {RsnNone, RsnBookNotEmpty}) begin
+            if (expected[index].rob.result.reason == RsnBookNotEmpty) book_not_empty_seen++;
+            if (retired != index)
+              fail($sformatf("gseq %0d definition left the front away from the head", index + 1));
           end
           if (rob_entry.frame.header.msg_type == MsgSessionDown && rob_entry.complete &&
               rob_entry.result.kind == ResAdminAck) begin
@@ -704,6 +831,15 @@ module tb_crl_risk #(
         end
       end
 
+      // Slot taken in the cycle a slot of the same or another instrument returns
+      if (alloc_pop && retire_valid && written < int'(expected.size()) &&
+          (retire.result.pool_op inside {PoolFree, PoolUnlinkFree} ||
+           retire.result.free_contra)) begin
+        if (int'(retire.result.instrument) == int'(expected[written].book.instrument))
+          same_row_overlaps++;
+        else two_row_overlaps++;
+      end
+
       // Allocator: pops in sequence order
       if (alloc_pop) begin
         if (alloc_ids.size() == 0) fail("pop from an empty allocator");
@@ -714,18 +850,26 @@ module tb_crl_risk #(
         alloc_next++;
       end
 
-      // Retire the head once it is done
+      // Retire the head once it is done, one result beat per cycle at most
       retire_valid <= 1'b0;
       if (retired < written && expected[retired].done_at >= 0 &&
-          expected[retired].done_at <= cycle) begin
+          expected[retired].done_at <= cycle && $urandom_range(0, 99) < retire_percent) begin
+        crl_result_t beat;
+        bit          first_beat;
+        bit          last_beat;
+        beat       = beat_plan[retired][beat_index];
+        first_beat = beat_index == 0;
+        last_beat  = beat_index == beat_plan[retired].size() - 1;
         retire_valid <= 1'b1;
-        retire.gseq <= expected[retired].msg.gseq;
-        retire.frame <= expected[retired].msg.frame;
-        retire.result <= expected[retired].complete ? expected[retired].rob.result : book_result();
-        retire.first <= 1'b1;
-        retire.last <= 1'b1;
-        retire.journal_units <= '0;
-        retired++;
+        retire <= {32'd0, expected[retired].msg.gseq, expected[retired].msg.frame, beat, first_beat,
+                   last_beat};
+        if (last_beat) begin
+          beat_plan.delete(retired);
+          retired++;
+          beat_index = 0;
+        end else begin
+          beat_index++;
+        end
       end
     end
 
@@ -890,12 +1034,18 @@ module tb_crl_risk #(
         directed_reasons();
         feed_all();
         drain();
+        directed_definitions();
+        reset_mid_traffic();
       end
     endcase
 
     check_reasons();
     if (errors == 0) begin
-      $display("tb_crl_risk: %s, %0d messages, %0d book messages", test_name, written, books_seen);
+      $display("tb_crl_risk: %s, %0d messages, %0d book messages", test_name,
+               written_before_reset + written, books_seen);
+      $display("tb_crl_risk: %0d definitions rejected for held slots, %0d and %0d slots taken %s",
+               book_not_empty_seen, same_row_overlaps, two_row_overlaps,
+               "as one of the same and of another instrument returned");
       $display("TEST PASSED");
     end else begin
       $error("tb_crl_risk: %0d errors", errors);
@@ -1097,6 +1247,205 @@ module tb_crl_risk #(
     set_global(1'b1);
   endtask
 
+  // --------------------------------------------------------------------------
+  // Definitions against orders that hold slots
+  // --------------------------------------------------------------------------
+
+  // Empties the book of an instrument in the model and defines it again
+  task automatic fresh_instrument(int instrument, int base, int tick, int lot, int band,
+                                  int max_lots);
+    feed_all();
+    drain();
+    if (instrument_ok(instrument)) send_simple(MsgAdminMassCancel, 0, instrument);
+    define_instrument(instrument, 1, base, tick, lot, band, max_lots);
+    feed_all();
+    drain();
+    if (held_count(instrument) != 0 || !instrument_ok(instrument)) begin
+      fail($sformatf("instrument %0d not empty and defined in the model", instrument));
+    end
+  endtask
+
+  int definitions_from = 0;
+
+  // Counts the definitions since the last call, as the model decided them
+  task automatic expect_definitions(string label, int accepted, int rejected);
+    int accepted_seen = 0;
+    int rejected_seen = 0;
+    feed_all();
+    drain();
+    foreach (expected[index]) begin
+      if (expected[index].msg.frame.header.msg_type == MsgInstDefine &&
+          index >= definitions_from) begin
+        if (expected[index].rob.result.kind == ResAdminAck) accepted_seen++;
+        if (expected[index].rob.result.reason == RsnBookNotEmpty) rejected_seen++;
+      end
+    end
+    if (accepted_seen != accepted || rejected_seen != rejected) begin
+      fail($sformatf("%s: %0d definitions passed and %0d rejected in the model, %0d and %0d wanted",
+                     label, accepted_seen, rejected_seen, accepted, rejected));
+    end
+    definitions_from = expected.size();
+  endtask
+
+  task automatic directed_definitions();
+    int order_id;
+    set_global(1'b1);
+    define_session(0, 8'h0F, 0, 48'hFFFF_FFFF_FFFF);
+    fresh_instrument(0, 0, 1, 1, 10, 60000);
+    fresh_instrument(1, -1000, 5, 10, 20, 50);
+    fresh_instrument(3, 7, 3, 7, 3000, 9);
+    fresh_instrument(4, -2147483000, 65535, 3, 5, 65535);
+    definitions_from = expected.size();
+    book_delay_min = 0;
+    book_delay_max = 2;
+    fill_percent   = 0;
+    cancel_percent = 100;
+
+    // Without orders, then with two resting, then as each is cancelled
+    rest_percent = 100;
+    define_instrument(3, 1, 7, 3, 7, 3000, 9);
+    send_order(0, 3, SideBuy, OrdLimit, TifDay, 37, 7);
+    send_order(0, 3, SideSell, OrdLimit, TifDay, 67, 14);
+    define_instrument(3, 1, 7, 3, 7, 3000, 9);
+    define_instrument(3, 0, 0, 0, 0, 0, 0);
+    send_simple(MsgCancel, 0, 3, 32'h11);
+    define_instrument(3, 1, 7, 3, 7, 3000, 9);
+    send_simple(MsgCancel, 0, 3, 32'h12);
+    define_instrument(3, 0, 0, 0, 0, 0, 0);
+    define_instrument(3, 1, 7, 3, 7, 3000, 9);
+    expect_definitions("resting orders", 3, 3);
+
+    // Orders that free their own slots, one instrument and then two
+    rest_percent   = 0;
+    retire_percent = 100;
+    book_delay_max = 1;
+    for (int index = 0; index < 60; index++) begin
+      send_order(0, 0, crl_side_e'(index % 2), OrdLimit, TifIoc, 10 + index % 50, 5);
+    end
+    define_instrument(0, 1, 0, 1, 1, 10, 60000);
+    expect_definitions("one instrument", 1, 0);
+    rest_percent = 20;
+    for (int index = 0; index < 80; index++) begin
+      if (index % 2 == 0) send_order(0, 0, SideBuy, OrdLimit, TifIoc, 10 + index % 50, 5);
+      else send_order(0, 1, SideSell, OrdLimit, TifDay, -1000 + 5 * (index % 50), 10);
+    end
+    rest_percent = 0;
+    define_instrument(0, 1, 0, 1, 1, 10, 60000);
+    define_instrument(1, 1, -1000, 5, 10, 20, 50);
+    feed_all();
+    expect_definitions("two instruments", 1 + (held_count(1) == 0), held_count(1) != 0);
+    if (same_row_overlaps == 0) fail("no slot taken in the cycle one of its own row returned");
+    if (two_row_overlaps == 0) fail("no slot taken in the cycle one of another row returned");
+    fresh_instrument(1, -1000, 5, 10, 20, 50);
+    definitions_from = expected.size();
+
+    // The last returns still in flight when the definition arrives
+    rest_percent   = 100;
+    retire_percent = 85;
+    for (int index = 0; index < 4; index++) begin
+      send_order(0, 4, SideBuy, OrdLimit, TifDay, -2147483000 + 65535 * index, 3);
+    end
+    feed_all();
+    drain();
+    book_delay_min = 8;
+    book_delay_max = 12;
+    send_simple(MsgAdminMassCancel, 0, 4);
+    define_instrument(4, 1, -2147483000, 65535, 3, 5, 65535);
+    expect_definitions("mass cancel in flight", 1, 0);
+    for (int index = 0; index < 3; index++) begin
+      send_order(0, 4, SideSell, OrdLimit, TifDay, -2147483000 + 65535 * index, 6);
+    end
+    feed_all();
+    drain();
+    book_delay_min = 0;
+    book_delay_max = 0;
+    for (int index = 0; index < 2; index++) begin
+      order_id = 32'h40 + index;
+      send_simple(MsgCancel, 0, 4, order_id, 0, 0);
+    end
+    define_instrument(4, 1, -2147483000, 65535, 3, 5, 65535);
+    send_simple(MsgCancel, 0, 4, 32'h42);
+    define_instrument(4, 0, 0, 0, 0, 0, 0);
+    expect_definitions("cancels in flight", 1, 1);
+
+    rest_percent   = 50;
+    fill_percent   = 30;
+    cancel_percent = 50;
+    book_delay_min = 0;
+    book_delay_max = 20;
+  endtask
+
+  // The count tables keep their rows through a reset, so only the walk
+  // empties them
+  task automatic reset_mid_traffic();
+    fresh_instrument(0, 0, 1, 1, 10, 60000);
+    fresh_instrument(2, 100000, 25, 100, 0, 1000);
+    rest_percent   = 100;
+    book_delay_min = 20;
+    book_delay_max = 60;
+    for (int index = 0; index < 24; index++) begin
+      if (index % 2 == 0) send_order(0, 0, SideBuy, OrdLimit, TifDay, 10 + index, 5);
+      else send_order(0, 2, SideSell, OrdLimit, TifDay, 100000 + 25 * index, 100);
+    end
+    feed_all();
+    repeat (6) @(negedge clk);
+    if (held_count(0) == 0 || held_count(2) == 0) fail("no orders rest before the reset");
+
+    // Reset with messages in flight and one offered
+    in_valid = 1'b1;
+    in_msg.frame.header.msg_type = MsgNewOrder;
+    rst_n = 1'b0;
+    clear_model();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    in_valid = 1'b0;
+
+    // Offered from the first cycle after the reset, accepted after the walk
+    rest_percent = 100;
+    book_delay_min = 0;
+    book_delay_max = 20;
+    definitions_from = 0;
+    define_instrument(0, 1, 0, 1, 1, 10, 60000);
+    define_instrument(2, 1, 100000, 25, 100, 0, 1000);
+    feed_all();
+    if (!init_done) fail("message accepted during the walk");
+    while (!instrument_init_done) @(negedge clk);
+    setup();
+    send_order(0, 0, SideBuy, OrdLimit, TifDay, 10, 5);
+    define_instrument(0, 1, 0, 1, 1, 10, 60000);
+    define_instrument(2, 1, 100000, 25, 100, 0, 1000);
+    expect_definitions("after reset", 9, 1);
+    rest_percent   = 50;
+  endtask
+
+  function automatic void clear_model();
+    expected.delete();
+    beat_plan.delete();
+    held.delete();
+    pending.delete();
+    pending_delay.delete();
+    instruments.delete();
+    sessions.delete();
+    model_ids.delete();
+    alloc_ids.delete();
+    written_before_reset += written;
+    accept_orders  = 1'b1;
+    alloc_next     = next_slot;
+    released       = 0;
+    written        = 0;
+    retired        = 0;
+    beat_index     = 0;
+    next_rob_index = 0;
+    holding        = 1'b0;
+    hold_retired   = 1'b0;
+    retire_valid   = 1'b0;
+  endfunction
+
+  // Nothing is taken while the front is in reset or walking
+  always @(posedge clk) begin
+    if (!init_done && in_ready) fail("release taken before the walk ended");
+  end
+
   task automatic check_reasons();
     crl_reason_e wanted[$];
     if (test_name != "random") return;
@@ -1113,6 +1462,7 @@ module tb_crl_risk #(
         RsnMalformed
     };
     if (!Features) wanted.push_back(RsnUnsupported);
+    wanted.push_back(RsnBookNotEmpty);
     foreach (wanted[index]) begin
       if (!reasons_seen.exists(int'(wanted[index]))) begin
         fail($sformatf("reason %0h never produced", wanted[index]));
