@@ -194,6 +194,7 @@ module tb_crl_risk #(
   int          written_before_reset = 0;
   int          same_row_overlaps = 0;
   int          two_row_overlaps = 0;
+  int          returns_before_definition = 0;
 
   function automatic bit feature(string name);
     case (name)
@@ -831,13 +832,20 @@ module tb_crl_risk #(
         end
       end
 
-      // Slot taken in the cycle a slot of the same or another instrument returns
-      if (alloc_pop && retire_valid && written < int'(expected.size()) &&
+      // Slot taken in the cycle a slot of the same or another instrument
+      // returns, and returns while a definition waits in the front
+      if (retire_valid && written < int'(expected.size()) &&
           (retire.result.pool_op inside {PoolFree, PoolUnlinkFree} ||
            retire.result.free_contra)) begin
-        if (int'(retire.result.instrument) == int'(expected[written].book.instrument))
-          same_row_overlaps++;
-        else two_row_overlaps++;
+        if (alloc_pop) begin
+          if (int'(retire.result.instrument) == int'(expected[written].book.instrument))
+            same_row_overlaps++;
+          else two_row_overlaps++;
+        end
+        if (expected[written].msg.frame.header.msg_type == MsgInstDefine &&
+            expected[written].rob.result.reason inside {RsnNone, RsnBookNotEmpty}) begin
+          returns_before_definition++;
+        end
       end
 
       // Allocator: pops in sequence order
@@ -1289,6 +1297,7 @@ module tb_crl_risk #(
 
   task automatic directed_definitions();
     int order_id;
+    int returns_from;
     set_global(1'b1);
     define_session(0, 8'h0F, 0, 48'hFFFF_FFFF_FFFF);
     fresh_instrument(0, 0, 1, 1, 10, 60000);
@@ -1349,9 +1358,13 @@ module tb_crl_risk #(
     drain();
     book_delay_min = 8;
     book_delay_max = 12;
+    returns_from   = returns_before_definition;
     send_simple(MsgAdminMassCancel, 0, 4);
     define_instrument(4, 1, -2147483000, 65535, 3, 5, 65535);
     expect_definitions("mass cancel in flight", 1, 0);
+    if (returns_before_definition - returns_from != 4) begin
+      fail("definition not waiting while the four slots returned");
+    end
     for (int index = 0; index < 3; index++) begin
       send_order(0, 4, SideSell, OrdLimit, TifDay, -2147483000 + 65535 * index, 6);
     end
@@ -1359,6 +1372,7 @@ module tb_crl_risk #(
     drain();
     book_delay_min = 0;
     book_delay_max = 0;
+    returns_from   = returns_before_definition;
     for (int index = 0; index < 2; index++) begin
       order_id = 32'h40 + index;
       send_simple(MsgCancel, 0, 4, order_id, 0, 0);
@@ -1367,6 +1381,9 @@ module tb_crl_risk #(
     send_simple(MsgCancel, 0, 4, 32'h42);
     define_instrument(4, 0, 0, 0, 0, 0, 0);
     expect_definitions("cancels in flight", 1, 1);
+    if (returns_before_definition == returns_from) begin
+      fail("no slot returned while a definition waited");
+    end
 
     rest_percent   = 50;
     fill_percent   = 30;
