@@ -526,6 +526,10 @@ module crl_risk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       advance && checks_book |-> at_head && count_ready);
 
+  a_define_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      advance && checks_book |=> !(verdict_valid && checks_book));
+
   a_no_traffic_in_walk :
   assert property (@(posedge clk_i) disable iff (!rst_ni) walking_q |-> !in_ready_o && !advance);
 

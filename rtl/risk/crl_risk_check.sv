@@ -254,22 +254,32 @@ module crl_risk_check #(
   end
 
   // Stage 2: instrument row
-  check_t             located;
-  logic signed [32:0] offset;
 
-  assign offset = $signed(
-      {stage_q[2].price[31], stage_q[2].price}
-  ) - $signed(
-      {inst_data_i.base_price[31], inst_data_i.base_price}
-  );
+  // The row arrives late in the cycle, so the offset subtraction is split at
+  // bit 16. Stage 2 forms the low half and both high halves, and stage 3
+  // picks the high half by the borrow of the low one.
+  localparam int unsigned LowBits = 16;
+  localparam int unsigned HighBits = 33 - LowBits;
+
+  check_t                located;
+  logic   [        32:0] price_wide;
+  logic   [        32:0] base_wide;
+  logic   [   LowBits:0] low_difference;
+  logic   [HighBits-1:0] high_difference;
+  logic   [HighBits-1:0] high_borrowed;
+
+  assign price_wide      = {stage_q[2].price[31], stage_q[2].price};
+  assign base_wide       = {inst_data_i.base_price[31], inst_data_i.base_price};
+  assign low_difference  = {1'b0, price_wide[LowBits-1:0]} - {1'b0, base_wide[LowBits-1:0]};
+  assign high_difference = price_wide[32:LowBits] - base_wide[32:LowBits];
+  assign high_borrowed   = price_wide[32:LowBits] + ~base_wide[32:LowBits];
 
   always_comb begin
     located = stage_q[2];
     located.inst_bad   = (stage_q[2].needs_range & !stage_q[2].in_range) |
         (stage_q[2].needs_defined & !inst_data_i.valid);
     located.closed = !accept_orders_i;
-    located.negative = offset[32];
-    located.offset = offset[31:0];
+    {located.negative, located.offset} = {high_difference, low_difference[LowBits-1:0]};
     located.base_price = inst_data_i.base_price;
     located.tick_one = inst_data_i.tick_size == 16'd1;
     located.lot_one = inst_data_i.lot_size == 16'd1;
@@ -305,8 +315,23 @@ module crl_risk_check #(
   logic   [63:0] notional_product;
   check_t        divided;
 
-  assign start = stage_q[MulStart];
-  assign back  = stage_q[MulBack];
+  // Stage 3: offset joined
+  logic                low_borrow_q;
+  logic [HighBits-1:0] high_borrowed_q;
+
+  always_ff @(posedge clk_i) begin
+    low_borrow_q    <= low_difference[LowBits];
+    high_borrowed_q <= high_borrowed;
+  end
+
+  always_comb begin
+    start = stage_q[MulStart];
+    if (low_borrow_q) begin
+      {start.negative, start.offset[31:LowBits]} = high_borrowed_q;
+    end
+  end
+
+  assign back = stage_q[MulBack];
 
   crl_mul32 u_tick_mul (
       .clk_i      (clk_i),
@@ -404,7 +429,13 @@ module crl_risk_check #(
     stage_q[2] <= checked;
     stage_q[3] <= located;
     for (int stage = 4; stage <= Stages; stage++) begin
-      stage_q[stage] <= (stage == MulBack + 1) ? divided : stage_q[stage-1];
+      if (stage == MulStart + 1) begin
+        stage_q[stage] <= start;
+      end else if (stage == MulBack + 1) begin
+        stage_q[stage] <= divided;
+      end else begin
+        stage_q[stage] <= stage_q[stage-1];
+      end
     end
   end
 
@@ -494,6 +525,8 @@ module crl_risk_check #(
   initial begin
     assert (MulEnd == Stages)
     else $fatal(1, "crl_risk_check: the multiply-back result must land in the last stage");
+    assert (MulStart == 3)
+    else $fatal(1, "crl_risk_check: the offset halves are joined in stage 3");
     assert (TableLatency == InstStaticLatency)
     else $fatal(1, "crl_risk_check: the instrument row is expected in stage %0d", TableLatency);
   end

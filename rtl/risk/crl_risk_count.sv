@@ -183,7 +183,11 @@ module crl_risk_count #(
     end
   end
 
-  assign probe_ready_o = probe_i & (quiet_q == QuietBits'(ProbeCycles));
+  // Ready is taken from the register alone, which keeps the head compare off
+  // the front's advance path. It stays set for one cycle after the probe
+  // ends, when the front holds no definition that passed its checks, because
+  // the config barrier admits nothing behind a definition until it retires.
+  assign probe_ready_o = quiet_q == QuietBits'(ProbeCycles);
   assign probe_held_o  = held_q;
 
   // --------------------------------------------------------------------------
@@ -250,11 +254,13 @@ module crl_risk_count #(
 
   a_probe_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      probe_ready_o |-> !busy && !request[TableTaken].valid && !request[TableReturned].valid);
+      probe_i && probe_ready_o |->
+      !busy && !request[TableTaken].valid && !request[TableReturned].valid);
 
   a_probe_answer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      probe_ready_o |-> probe_held_o == (held_model[addr_t'(probe_instrument_i)] != 0));
+      probe_i && probe_ready_o |->
+      probe_held_o == (held_model[addr_t'(probe_instrument_i)] != 0));
 `endif
 
 endmodule
