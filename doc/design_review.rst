@@ -887,12 +887,13 @@ Rows V3 and V4 were found by the black-box probe tests of the top level.
        No minimum-range test puts an instrument into call.
      - medium
      - top_uncross_behind_sweep, its default-build row, book_state_cross_lean
-       and top_smoke_lean were run. The minimum-range scan is listed in the
-       README's known issues.
+       and top_smoke_lean were run. top_min_auction and top_min2_auction put
+       the minimum-range builds into call.
      - top_uncross_behind_sweep, top_uncross_behind_sweep_default,
-       book_state_cross_lean, top_smoke_lean
-     - covered, passes. The minimum-range scan is not covered yet, because
-       no minimum-range test puts an instrument into call
+       book_state_cross_lean, top_smoke_lean, top_min_auction,
+       top_min2_auction
+     - covered, passes. The minimum-range scan is run by top_min_auction
+       and top_min2_auction
    * - E3
      - The planned step spacing check looked only at the tail stages, so a
        step of the same context 4 cycles behind would load its context
@@ -944,4 +945,77 @@ Rows V3 and V4 were found by the black-box probe tests of the top level.
        model follows it.
      - probe_indicative_undefined, probe_admin_edges
      - covered, passes
+
+8 Instrument Definition Rule
+============================
+
+An instrument definition used to replace the definition of an instrument
+whose book still held orders, so a new base price or tick size put orders
+of two prices on one level, and a removal left orders on an undefined
+instrument. The change refuses a definition while orders of the instrument
+hold slots: the risk unit counts slots taken and returned per instrument,
+and a definition waits at the reorder buffer head until the counts are
+settled. A reviewer with the requirements, the plan and the RTL worked the
+pool-empty wait, returns from every kind of result record, messages in
+flight behind and ahead of the definition, reset in mid-traffic, replay and
+the one-in-flight builds. The table gives the faults found on the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 36 8 31 14 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - I1
+     - The risk unit's walk covered NumSessions rows only, and the count
+       RAMs keep their contents over a reset. In a build with more
+       instruments than sessions, an order resting on instrument 600 before
+       a reset would make every later definition of 600 fail.
+     - high
+     - The walk covers max(NumSessions, NumInstruments) rows and clears both
+       count tables, within the engine's walk.
+     - ``a_walk_covers_table`` in every build, risk_random (reset in
+       traffic)
+     - covered, passes. No shipped build has more instruments than
+       sessions, so the case itself is not run
+   * - I2
+     - The plan sized the counts at 18 and 20 bits, which matches no
+       reading of the slot width.
+     - minor
+     - Counts are slot_w + 1 bits, which holds NumOrders.
+     - ``a_held_in_range``, risk_random
+     - covered, passes
+   * - I3
+     - The count tables repeat state that the core's per-instrument top
+       row already holds.
+     - minor
+     - No change. Reading the top row would take the definition through
+       the dispatcher, the scheduler and the record stage of the matching
+       core, whose timing margin is the thinnest of the engine.
+     - none
+     - not changed
+   * - I4
+     - A definition returns the instrument to closed with no feed event, so
+       a consumer that saw the instrument in call keeps call.
+     - medium
+     - An acknowledged definition sends ``FeedState`` closed on the channel
+       it names, and the formatter takes that channel from the frame
+       because the table is written in the same cycle.
+     - report_random, report_reset, top_redefine_new_ladder,
+       top_redefine_emptied, and every top-level test, whose configuration
+       definitions now send the event
+     - covered, passes
+   * - I5
+     - A refused definition produces no report, so the host sees it only
+       in the journal.
+     - minor
+     - No change. Every admin result is journaled (Corella-ME Interface,
+       section 7.3), and the host reads admin results there.
+     - top_redefine_busy_buy and the other refused-definition tests check
+       the journal record
+     - not changed
 
