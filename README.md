@@ -46,6 +46,10 @@ against its reference model.
 - Front pipeline: tick and lot conversion without a divider, quantity limits,
   permissions, 48-bit notional limit through a pipelined 32x32 multiply,
   config barriers, slot allocation in sequence order, pool-empty reject.
+  An instrument definition waits until it is the oldest message in flight
+  and is refused while orders of the instrument hold slots, counted per
+  instrument from the slots taken and returned. An accepted definition
+  returns the instrument to closed and sends that state on the feed.
 - Dispatcher: per-instrument serialization, barriers, two-op park rule, and
   a registered take of the matching core's issue offer.
 - Matching core as an overlapped op pipeline: a new op every 4 cycles, up to
@@ -398,15 +402,19 @@ a weakness found by review, with its reason.
   corner, by where the message reaches the dispatcher in the core's 4-cycle
   slot. The c9 stage added one cycle, and the earlier figure of 33 was
   measured at a better slot phase. The target of 48 is met.
-- No minimum-range test puts an instrument into call, so the auction scan
-  is not run at 64 ticks with one message in flight.
-- The interface does not say what a definition of an instrument that is
-  already defined does to its state, reference price and resting orders.
-  The top-level model returns it to closed with no reference, and the
-  tests redefine only instruments with empty books.
-- The top-level scoreboard does not check the timestamp of an idle or
-  failed-port disconnect against the port's heartbeats, and it does not
-  model the report-drop counter, which the probe tests count themselves.
+- The scoreboard knows the failure cycle of a port only from the last read
+  of `RegPortFailed` that showed it in service, so a failed-port disconnect
+  stamp is checked to within the heartbeats received from then until the
+  disconnect is journaled. The time from an idle lapse or a failure to the
+  disconnect is not bounded by the interface and is not checked. In one
+  round of probe_link_idle_cod the stamps put the first idle disconnect
+  about 1.3 us after the bound ran out, against about 25 ns in the other
+  idle cases; this is read from the stamps and has not been traced in the
+  design. The report-drop count is compared only at drained checkpoints.
+- No shipped build has more instruments than sessions, so the risk unit's
+  walk over max(NumSessions, NumInstruments) rows is checked by an
+  assertion in every build but not run where the instruments are the
+  longer table.
 - Replay does not restore port watermarks, ports' previous timestamps, token
   buckets, idle timers or failed ports (Corella-ME Interface, section 7.4).
 - `.ci/run` takes 180 CPU-minutes, against the aim of 150. The probe tests
