@@ -487,6 +487,9 @@ List                   Content
 ``probe_link.list``    black-box probes of token buckets, the idle bound, failed ports,
                        disconnect walks, a lagging ring, skew writes, the full
                        mailbox, session state after replay and bursts on every port
+``scoreboard.list``    the disconnect stamp check with an idle bound below the skew
+                       window at the small build, and a failed port at the default
+                       build
 =====================  ==================================================================
 
 6.2 Directed Tests from the Models
