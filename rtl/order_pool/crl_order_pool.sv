@@ -235,9 +235,15 @@ module crl_order_pool #(
     end
   end
 
+  // A single bit for the assertion, because Verilator samples a whole array
+  // that an assertion indexes in every time step
+  logic return_in_use;
+
+  assign return_in_use = in_use_shadow[slot_t'(return_id[IdSlotBits-1:0])];
+
   a_return_not_in_use :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      return_valid && !walking_q |-> !in_use_shadow[slot_t'(return_id[IdSlotBits-1:0])]);
+      return_valid && !walking_q |-> !return_in_use);
 `endif
 
 endmodule

@@ -172,11 +172,19 @@ module crl_order_pool_free #(
     end
   end
 
+  // The assertions read single bits, because Verilator samples a whole
+  // array that an assertion indexes in every time step
+  logic return_slot_held;
+  logic pop_slot_held;
+
+  assign return_slot_held = held_q[return_slot];
+  assign pop_slot_held    = held_q[pop_slot];
+
   a_slot_held_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) return_valid_i |-> !held_q[return_slot]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) return_valid_i |-> !return_slot_held);
 
   a_popped_slot_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) prefetch_pop |-> held_q[pop_slot]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) prefetch_pop |-> pop_slot_held);
 `endif
 
 endmodule

@@ -685,9 +685,15 @@ module crl_order_pool_session #(
     end
   end
 
+  // A single bit for the assertion, because Verilator samples a whole array
+  // that an assertion indexes in every time step
+  logic pass_linked;
+
+  assign pass_linked = linked_shadow[pass_slot];
+
   a_probe_own_linked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      p2_q.valid && p2_q.probe |-> linked_shadow[pass_slot]);
+      p2_q.valid && p2_q.probe |-> pass_linked);
 `endif
 
 endmodule
