@@ -979,8 +979,6 @@ Top module               File list
 ``tb_top``               ``dv/top/tb_top_large.f``
 ``tb_top``               ``dv/top/tb_top_min.f``
 ``tb_top``               ``dv/top/tb_top_min2.f``
-``tb_crl_book``          ``dv/unit/book/tb_crl_book_links.f``
-``tb_crl_book_default``  ``dv/unit/book/tb_crl_book.f``
 ``tb_crl_book_default``  ``dv/unit/book/tb_crl_book_links.f``
 ``tb_crl_book_lean``     ``dv/unit/book/tb_crl_book.f``
 =======================  ====================================
@@ -992,6 +990,14 @@ branches and 198 of 198 cover points), and so did ``make coverage`` on the
 data of ``make test JOBS=3`` after the change. One branch of
 ``crl_match_pipe`` (the three-stage find-first-set) is reached only at the
 large corner, so the large-corner book build keeps its counters.
+
+The book tests of ``tb_crl_book`` and ``tb_crl_book_default`` all use
+``dv/unit/book/tb_crl_book_links.f``, which binds the link read checker
+into the matching core, so each of the two tops is compiled once instead of
+twice. All 103 runs of these tests passed with the checker bound, except
+the known failing ``book_session_cancel_pairs`` (section 6.4). The counted
+``tb_crl_book`` build now also holds the link checker, and ``make
+coverage`` has not been run since.
 
 9.3 Build Options
 -----------------
@@ -1006,9 +1012,12 @@ Option                             Reason
                                    lint`` holds the RTL to ``-Wall``
 ``--x-initial unique``,            every run starts from random initial state, set by the seed
 ``--x-assign unique``
-``OPT_FAST=-O0``                   unit testbenches, whose cost is nearly all in g++
+``OPT_FAST=-O0``,                  unit testbenches, whose cost is nearly all in g++. The two
+``OPT_SLOW=-O0``                   levels are spelt alike, so ccache serves the second
+                                   precompiled header from the first
 ``OPT_FAST=-O1``                   the top-level, book and auction testbenches, whose runs are
                                    long, with every C++ file over 4 MB at ``-O0``
+``--output-groups 0``              the small and default top-level builds only (see below)
 ``--coverage-line``,               line, branch and cover point data for ``make coverage``, with
 ``--coverage-user``,               the line and branch counters limited to ``rtl/`` by the
 ``crl_tb_cover.vlt``               configuration file
@@ -1044,12 +1053,11 @@ and auction testbenches are therefore built at ``-O1`` with a makefile
 ``run_tests``) that compiles every file over 4 MB at ``-O0``, without the
 precompiled header, which g++ takes only at the level it was built with.
 The probe tests put the test tasks of the top-level testbench into one
-file of about 6 MB, so that file is compiled at ``-O0`` as well, and the
-probes are compiled into the small and default top-level builds only
-(``CRL_TB_PROBES``). No model file of any testbench comes near 4 MB. The table
-below compares the CPU time of these builds and their runs in the last CI
-run, all at ``-O0``, with ``make test JOBS=3`` after the change (section
-9.4).
+file of about 6 MB, and the probes are compiled into the small and default
+top-level builds only (``CRL_TB_PROBES``). No model file of any testbench
+comes near 4 MB. The table below compares the CPU time of these builds and
+their runs in the last CI run, all at ``-O0``, with ``make test JOBS=3``
+after the change (section 9.4).
 
 ==================================================  ===============  ===============
 Build                                               Before (s)       After (s)
@@ -1061,6 +1069,33 @@ Build                                               Before (s)       After (s)
 ``tb_crl_book_default``, 6 runs                     258              62
 ``tb_crl_auction``, build and 6 runs                39               14
 ==================================================  ===============  ===============
+
+A build that gets one job (``--build-jobs 1``, the normal case in CI) has
+its C++ files joined into one file per job, because Verilator's
+``--output-groups`` follows ``--build-jobs``. The large file of the book
+builds stays outside the joined file, but the 6 MB file of the two probe
+builds is joined with the rest and compiled at ``-O1``. Those two builds are
+therefore compiled with ``--output-groups 0``, so that the 4 MB rule reaches
+that file. The other builds compile and run faster joined. The table below
+gives the CPU time of ``run_tests --jobs 1`` on one build, and of runs of the
+same tests on both binaries, on a busy machine.
+
+===================================  ==============  ==============
+Build                                Joined (s)      One by one (s)
+===================================  ==============  ==============
+``tb_top_small.f``, build            418             239
+``tb_top_small.f``, 5 runs           11.5            16.6
+``tb_top_default.f``, build          510             312
+``tb_top_default.f``, 5 runs         51.4            62.3
+``tb_top_large.f``, build            197             299
+``tb_top_large.f``, ``top_smoke``    35              42
+``tb_crl_book``, build               112             121
+===================================  ==============  ==============
+
+A second build of each one by one, two at a time, took 296 s (small) and
+342 s (default), so the two builds gain about 150 s and 180 s. The 117 runs
+of the small build took 205 s joined and lose about 90 s one by one, and
+the 40 runs of the default build lose about the same.
 
 When ``ccache`` is installed, ``run_tests`` passes it to the Verilator make
 files. Its cache lies in the build folder (``build/test/ccache``), so the
@@ -1101,3 +1136,43 @@ small and default builds and before the 4 MB rule took 217 CPU-minutes.
 The run before the probe tests, the retire queue proof and the release
 link proofs were added took 131 CPU-minutes. No run on a 2-core machine
 has been measured, so ``.ci/run`` prints no figure for one.
+
+The three changes below came after that run. Each was measured on a few
+builds and runs (user plus system CPU time from ``/usr/bin/time`` or
+``logs/times.tsv``, on a machine busy with a layout), and the new total is
+estimated by taking the measured savings from the split above. No full CI
+run has been made since.
+
+==========================================  ==========================================  ===========
+Change                                      Measured                                    Saving (s)
+==========================================  ==========================================  ===========
+Book tests of ``tb_crl_book`` and           two builds fewer (110 s and 98 s), runs     200
+``tb_crl_book_default`` on                  6 s longer
+``tb_crl_book_links.f`` (section 9.2)
+``OPT_SLOW=-O0`` on the unit builds         4 to 5 s per precompiled header, 19         85
+                                            builds with two headers
+Probe builds one by one (section 9.3)       builds about 150 s and 180 s shorter,       150
+                                            runs about 180 s longer
+Total                                                                                   435
+==========================================  ==========================================  ===========
+
+This gives about 10,380 s, or 173 CPU-minutes, which is still above the aim
+of 150. The largest remaining costs were located but not cut:
+
+- Of the two large-corner runs timed, ``top_smoke_large`` took 37 s of CPU
+  and ``top_random_16inst_large`` 51 s, most of it in the initial walk of
+  262,144 order slots. Three assertions of the order pool read arrays of
+  one bit per slot (``in_use_shadow``, ``linked_shadow`` and ``held_q``),
+  and Verilator copies every sampled array in every time step. In
+  ``top_smoke_large`` that copy and the rest of the sampling took 32 % of
+  the ``perf`` samples. Sampling a registered bit of the addressed slot
+  instead would remove most of it from every large-corner run.
+- The three ``release_port`` inductions take 80 to 142 s each with
+  Bitwuzla, 142 s for ``release_port0``. On that proof Yices and Boolector
+  at the same depth were stopped unfinished after about 100 s of CPU, and
+  ``--nopresat`` after 128 s, so no faster engine was shown. ``smtbmc
+  --syn`` had not left synthesis after three minutes.
+- In ``make elab`` the ``check`` pass on the flattened large build takes
+  52 of its 109 s.
+- The 6 MB file of test tasks of the small build compiles in 270 s at
+  ``-O1`` and in 164 s at ``-Og``, against 26 s at ``-O0``.

@@ -261,13 +261,18 @@ prints the wall and CPU time of each and of the whole run, and closes with
 one line that adds up their counts. The top-level, book and auction
 benches are compiled at -O1, except the C++ files over 4 MB, which hold
 their test tasks and are compiled at -O0. The probe tests are compiled
-into the small and default top-level builds only, and seven builds whose
-data adds nothing to the coverage figures are compiled without counters. A clean-clone run of `.ci/run` with an empty HOME on an
-8-core machine ended with `553 passed, 0 failed` in 26 min 23 s of wall time
-and 180 CPU-minutes (CPU seconds: lint 67, test 8,293, coverage 9, elab
-485, mutants-ci 1,013, formal 952). In that run `make coverage` measured
-99.9 % of lines (2,703 of 2,707) and 98.9 % of branches (1,260 of 1,274)
-over the default and lean builds, with all 198 cover points hit.
+into the small and default top-level builds only, and those two builds
+are compiled file by file, because Verilator would otherwise join their
+test tasks with the model code at -O1. Five builds whose data adds nothing
+to the coverage figures are compiled without counters. A clean-clone run
+of `.ci/run` with an empty HOME on an 8-core machine ended with
+`553 passed, 0 failed` in 26 min 23 s of wall time and 180 CPU-minutes
+(CPU seconds: lint 67, test 8,293, coverage 9, elab 485, mutants-ci 1,013,
+formal 952). In that run `make coverage` measured 99.9 % of lines (2,703 of
+2,707) and 98.9 % of branches (1,260 of 1,274) over the default and lean
+builds, with all 198 cover points hit. The build changes made since are
+estimated from measured builds and runs to save about 435 s of CPU
+(Corella-ME Verification, section 9.4). No full run has been made since.
 
 Outside CI: `make model` runs the two Murphi protocol models (needs rumur),
 `make mutants` runs and records every row of the mutant table, and
@@ -393,12 +398,12 @@ a weakness found by review, with its reason.
   model the report-drop counter, which the probe tests count themselves.
 - Replay does not restore port watermarks, ports' previous timestamps, token
   buckets, idle timers or failed ports (Corella-ME Interface, section 7.4).
-- `.ci/run` takes 180 CPU-minutes, against the aim of 150. The probe tests
-  and proofs added in this release raised it from 131 to 217, and
-  compiling the probes into the small and default builds only, with every
-  C++ file over 4 MB at -O0, brought it back to 180. The test builds take
-  4,626 s of CPU and the runs 3,665 s, of which the 26 large-corner runs
-  take about 2,300 s. No run on a 2-core machine has been measured.
+- `.ci/run` took 180 CPU-minutes in its last full run, against the aim of
+  150, and the changes since are estimated to bring it to about 173. The
+  test builds took 4,626 s of CPU and the runs 3,665 s, of which the 26
+  large-corner runs took about 2,300 s, mostly in the initial walk of the
+  order pool, where Verilator copies the order pool's per-slot assertion
+  arrays in every time step. No run on a 2-core machine has been measured.
 - Large-corner top-level tests take one to several minutes of CPU each.
 - Mutant m022 (order pool) is killed by formal_link_port, a check of the
   pool's next-link port against the read-and-hold behaviour of the RAM
