@@ -272,7 +272,7 @@ formal 952). In that run `make coverage` measured 99.9 % of lines (2,703 of
 2,707) and 98.9 % of branches (1,260 of 1,274) over the default and lean
 builds, with all 198 cover points hit. The build changes made since are
 estimated from measured builds and runs to save about 435 s of CPU
-(Corella-ME Verification, section 9.4). No full run has been made since.
+(Corella-ME Verification, section 9.4). No full run has followed them.
 
 Outside CI: `make model` runs the two Murphi protocol models (needs rumur),
 `make mutants` runs and records every row of the mutant table, and
@@ -401,8 +401,8 @@ a weakness found by review, with its reason.
 - `.ci/run` took 180 CPU-minutes in its last full run, against the aim of
   150, and the changes since are estimated to bring it to about 173. The
   test builds took 4,626 s of CPU and the runs 3,665 s, of which the 26
-  large-corner runs took about 2,300 s, mostly in the initial walk of the
-  order pool, where Verilator copies the order pool's per-slot assertion
+  large-corner runs took about 2,300 s, much of it in the initial walk of
+  the order pool, where Verilator copies the order pool's per-slot assertion
   arrays in every time step. No run on a 2-core machine has been measured.
 - Large-corner top-level tests take one to several minutes of CPU each.
 - Mutant m022 (order pool) is killed by formal_link_port, a check of the
