@@ -304,9 +304,9 @@ times one unit alone.
 
 `make pnr` (`syn/run pnr`) runs the stock OpenROAD flow on ASAP7 from
 syn/crl_pnr.mk and syn/crl_constraints.sdc at 1,876 ps and checks the slow
-(WC) and fast (BC) corners. The minimum-range build has 414,814 standard
+(WC) and fast (BC) corners. The minimum-range build has 421,548 standard
 cells after synthesis, so each of its twelve units is laid out alone with
-the same config and constraints, and the 77 cells of engine glue are not
+the same config and constraints, and the 78 cells of engine glue are not
 laid out. `make pnr UNITS='ladder instrument'` lays out only the named
 units, each in its own folder, and ends with one line per unit and a
 closing verdict. A unit fails unless it has non-negative setup and hold
@@ -314,8 +314,11 @@ slack at both corners, recovery and removal checks on rst_ni at both
 corners with non-negative slack, a delay on every port, every signal net
 routed and no router violation. Reset recovery and removal are timed from
 clock tree synthesis on. The table below gives the units laid out so far,
-the ladder and the instrument unit on 2 cores, and the dispatcher and
-control on 3.
+the ladder and the instrument unit on 2 cores, the dispatcher and control
+on 3, and the auction unit on 6. The auction's first detailed route was
+stopped by the machine's memory limit (11.3 GB peak beside other builds),
+and the flow was resumed from its global route on 4 cores; its wall time
+is the sum of both runs.
 
 | Unit | Cells | Macros | Setup WC / BC (ps) | Hold WC / BC (ps) | Recovery / removal WC (ps) | Nets routed | Router violations | Wall |
 |---|---|---|---|---|---|---|---|---|
@@ -323,6 +326,8 @@ control on 3.
 | instrument | 5,426 | 0 | +541.8 / +846.2 | +60.6 / +28.1 | +1,020.3 / +100.4 | 5,124 of 5,124 | 0 | 62 min |
 | dispatch | 10,517 | 0 | +507.4 / +791.9 | +80.5 / +35.9 | +1,043.6 / +107.0 | 10,768 of 10,768 | 0 | 52 min |
 | control | 21,148 | 0 | +29.0 / +195.7 | +69.8 / +31.1 | +73.5 / +102.7 | 20,050 of 20,050 | 0 | 79 min |
+| auction | 29,826 | 0 | +169.7 / +691.5 | +43.7 / +18.0 | +1,093.2 / +74.3 | 27,973 of 27,973 | 0 | 85 min |
+
 `make netlist-test UNIT=name` runs top_min_random (seed 1) in Verilator
 with the unit's routed netlist in place of its RTL inside a copy of
 crl_engine, every cell replaced by its Liberty function and the macros
@@ -331,8 +336,8 @@ whose outputs are compared every cycle. `make netlist-reset UNIT=name`
 starts the unit's routed netlist from unknown state in Icarus with the
 ASAP7 cell models and checks that its control outputs
 (dv/netlist/crl_unit_controls.txt) are known for 1,088 cycles after reset.
-Both passed on the routed ladder, instrument, dispatch and control
-netlists. Without UNIT both targets take the whole-build netlist of `syn/run synth min`, on which
+Both passed on the routed ladder, instrument, dispatch, control and
+auction netlists. Without UNIT both targets take the whole-build netlist of `syn/run synth min`, on which
 `make netlist-reset` passed before the timing changes and
 `make netlist-test` did not finish its Verilator build.
 
@@ -351,11 +356,14 @@ a weakness found by review, with its reason.
   margin is within the run-to-run spread of the mapping seen at this
   logic depth (up to about 250 ps). These are the best figures of two
   attempts at the clock.
-- `make pnr` has passed on the ladder, instrument, dispatch and control
-  units of the minimum-range build. A layout of the order pool was stopped
-  in macro placement after 30 minutes to free the machine for CI. The
-  other units have not been laid out, and match, journal and risk are past
-  what routes in the memory of this machine. Paths between units are timed
+- `make pnr` has passed on the ladder, instrument, dispatch, control and
+  auction units of the minimum-range build. A layout of the order pool was
+  stopped in macro placement after 30 minutes to free the machine for CI.
+  The sequencer, ingress and report units (45,001, 41,263 and 36,274 cells
+  after synthesis) have not been laid out: the auction's 27,056 cells took
+  85 minutes and 11.3 GB, so each would take most of a session's long-run
+  time. Match, journal and risk are past what routes in the memory of this
+  machine. These are the results of two attempts at the layout. Paths between units are timed
   only as 40 % port budgets, and the engine glue is not laid out.
   The control unit closes setup at the slow corner by +29.0 ps.
 - The netlist checks run one unit's routed netlist inside the RTL engine
@@ -363,7 +371,7 @@ a weakness found by review, with its reason.
   (`make netlist-reset UNIT=name`), on one test and one seed, as a
   zero-delay simulation with every unit input held at zero for the reset
   check. The whole-build `make netlist-test` does not finish on the
-  415,000-cell netlist.
+  422,000-cell netlist.
 - Beside 4-step auction scans spaced apart on one instrument, 0.94 of the
   op slots are used at a window of 16 messages (small, default) and 0.98 at
   32 (large), against every slot (top_scan_slot_use, _default, _large, known
