@@ -453,6 +453,20 @@ definition for a session at or above NumSessions are rejected with
 with ``RsnBadInstrument``. An admin frame of unknown type is rejected with
 ``RsnMalformed``.
 
+An instrument definition, with the enable bit set or clear, waits in the
+front until it is the oldest message in flight, and is then rejected with
+``RsnBookNotEmpty`` when any order of that instrument holds an order slot.
+This check comes after the checks above. Because every older message has
+retired by then, the orders that hold slots are exactly the resting orders
+of the book in every trading state. A definition that passes replaces the
+previous one of a defined instrument and returns it to closed with no
+reference price and no last price. A removal (enable bit clear) that passes
+leaves the instrument undefined. No uncross runs for a definition, because
+the book is empty. Every definition that passes sends ``FeedState`` with
+the state closed on the channel that the definition names, so a feed
+consumer sees the return to closed. A rejected definition, like every admin
+result, is seen by the host in the journal.
+
 A reject from the front carries the target order ID (0 for a new order),
 the instrument and the requester's session, with price and quantity 0. A
 band width above 2047 ticks acts as 2047. The band and the self-trade group
@@ -761,7 +775,9 @@ channel. Each channel's sequence number is 1 for its first event after reset
 and increases by one per event. An op emits at most one event besides a
 ``FeedTime``, and a reduce by zero emits none. ``ResUncross`` produces
 ``FeedUncross``, and each ``ResAuctionFill`` a ``FeedExecute`` or
-``FeedExecReplenish`` with flag bit 10 set and bit 9 zero.
+``FeedExecReplenish`` with flag bit 10 set and bit 9 zero. An instrument
+definition that passes produces ``FeedState`` closed on the channel it names
+(section 6.3).
 
 7.3 Journal
 -----------
@@ -1121,6 +1137,8 @@ Reason                     Value  Source     Meaning
 ``RsnBadField``            18     front      invalid field or combination
 ``RsnPoolEmpty``           19     front      no order slot available
 ``RsnMarketClosed``        1A     front      ``accept_orders`` is 0
+``RsnBookNotEmpty``        1B     front      instrument definition while orders of the
+                                             instrument hold order slots
 ``RsnStateForbids``        20     book       trading state forbids the message
 ``RsnPriceBand``           21     book       price outside the band
 ``RsnFokUnfilled``         22     book       FOK cannot fill in full
@@ -1159,6 +1177,9 @@ instrument                                    sees the halted state
 A mass cancel and messages in flight          the mass cancel runs after every older message has finished, and
                                               no younger message starts before it ends
 A config barrier and younger messages         younger messages wait in the front until the barrier retires
+An instrument definition and resting orders   the definition is rejected with ``RsnBookNotEmpty`` while any
+of that instrument                            order of the instrument rests, counted after every older message
+                                              has retired
 Equal effective timestamps on two inputs      the lower rank for that timestamp is released first
 A frame and the idle bound of its port        a frame below the watermark is sequenced at the watermark
 A session-down frame and frames of that       every frame accepted before it is sequenced before the
@@ -1188,7 +1209,8 @@ are refused with ``pslverr``. Cancel-on-disconnect walks and indicative
 requests wait for the walk to end. The walk takes
 max(2 x NumInstruments, NumSessions, NumOrders) cycles, which is 65,536 at
 the default build. It clears the occupancy bitmaps, the session tables, the
-instrument valid bits and the in-use flag and generation of every order row.
+instrument valid bits, the order count of every instrument and the in-use
+flag and generation of every order row.
 
 An APB transfer can begin in the first cycle after ``rst_ni`` rises, and
 registers read their reset values of section 8.1 during the walk. An access

@@ -45,7 +45,14 @@ APB driver                 ``crl_tb_apb.sv``           Register access. Addresse
 Reference model            ``crl_tb_model.svh``        Transaction-level matching engine
 Scoreboard                 ``crl_tb_scoreboard.svh``   Parses the journal ring and compares every
                                                        result record, report and feed event with
-                                                       the reference model
+                                                       the reference model. The stamp and place
+                                                       in the port's order of every disconnect
+                                                       without a session-down frame are checked
+                                                       against the frames and heartbeats sent on
+                                                       the port and the idle bound, skew and
+                                                       requests seen on APB. Reports that a
+                                                       failed port never takes are counted as
+                                                       the expected ``report_drop``.
 =========================  ==========================  ==========================================
 
 Unit testbenches exist for the common cells, the ingress, the sequencer, the
@@ -457,8 +464,9 @@ List                   Content
 ``top.list``           top-level tests at the small build and a subset at the default
                        build, with the target measurements, four soak tests of mixed
                        traffic, journal faults and reset with replay
-                       (``dv/top/tb_top_soak.svh``), and a session defined again
-                       while retire is stalled
+                       (``dv/top/tb_top_soak.svh``), a session defined again
+                       while retire is stalled, and instrument definitions over
+                       resting and emptied books (section 6.6)
 ``core.list``          directed uncross and wide-level tests, an uncross behind a sweep,
                        books whose uncross needs all four running sums, the mass
                        cancel rate over lone icebergs, the auction rate checks,
@@ -466,8 +474,8 @@ List                   Content
                        indicative retires, op slot use beside auction scans at three
                        builds, at the small and default builds, and replay on a
                        third seed
-``min.list``           random traffic, the error test and pool exhaustion at the two
-                       minimum-range builds
+``min.list``           random traffic, the error test, pool exhaustion and auction
+                       rounds at the two minimum-range builds
 ``signoff.list``       the five formal properties and the release order invariants and
                        slot contract as concurrent assertions
 ``cover.list``         directed tests that hit test-plan cover points (section 8.3)
@@ -479,6 +487,9 @@ List                   Content
 ``probe_link.list``    black-box probes of token buckets, the idle bound, failed ports,
                        disconnect walks, a lagging ring, skew writes, the full
                        mailbox, session state after replay and bursts on every port
+``scoreboard.list``    the disconnect stamp check with an idle bound below the skew
+                       window at the small build, and a failed port at the default
+                       build
 =====================  ==================================================================
 
 6.2 Directed Tests from the Models
@@ -565,6 +576,75 @@ found the idle bound fault of design review row V3 and the undefined
 instrument rule of row V4. They leave out a cancel-on-disconnect request
 written while another is pending, counters past 2^32 and a replay range
 that wraps the ring.
+
+6.6 Instrument Definitions
+--------------------------
+
+An instrument definition, enabled or a removal, is refused with
+``RsnBookNotEmpty`` while any order of the instrument holds an order slot,
+counted once every older message has retired. One that passes returns the
+instrument to closed with no reference price and no last price. The model
+applies this rule, and the tests below make each case on instrument 4 (3
+to 7 for ``top_redefine_emptied``) of the small build. The definitions
+give the instrument a base price 500 higher and twice the tick size, so a
+definition applied by mistake changes every later price.
+
+==============================  ===================================================  ==========
+Test                            Book when the definition is checked                  Expected
+==============================  ===================================================  ==========
+top_redefine_busy_buy           one resting buy, continuous                          refused
+top_redefine_busy_sell          one resting sell, continuous                         refused
+top_redefine_busy_iceberg       one iceberg refilled twice, its 5 visible all once   refused
+                                hidden and nothing hidden left
+top_redefine_busy_pre_open      a buy and a sell resting in pre-open                 refused
+top_redefine_busy_call          a crossed book in call                               refused
+top_redefine_busy_halted        a buy and a sell resting, halted                     refused
+top_redefine_busy_closed        a buy and a sell resting, closed                     refused
+top_redefine_busy_removal       a buy and a sell resting, removal (enable clear)     refused
+top_redefine_busy_behind        an order that rests, released a few cycles ahead of  refused
+                                the definition and still in flight
+top_redefine_emptied            the last orders gone by a cancel, an IOC fill, an    accepted
+                                uncross, a session mass cancel and
+                                cancel-on-disconnect, each message sequenced right
+                                ahead of the definition
+top_redefine_new_ladder         emptied by an admin mass cancel after trading        accepted
+==============================  ===================================================  ==========
+
+Every ``top_redefine_busy`` case except the last first sends an enabled
+definition with a zero tick size, which must be refused with
+``RsnBadField``, because that check comes first. Each case then opens the
+instrument, sweeps both
+sides of the book with IOC orders at prices of the old ladder and sends the
+same definition again, which is accepted. In ``top_redefine_emptied`` each
+message ahead is stamped a little in the future and the definition's
+doorbell is rung just after that time, so the skew window holds both and
+releases them 6 to 8 cycles apart, while the message is still in flight. A
+release gap above 16 cycles fails the test. The mass cancel of
+cancel-on-disconnect takes the stamp of a heartbeat sent ahead on its port.
+Behind the uncross the definition is a second mailbox frame and follows
+about 30 cycles later. After each accepted definition the model must hold
+the instrument closed without a reference, and an order on the new ladder
+must fill a resting one. ``top_redefine_new_ladder`` rests orders in
+pre-open and sweeps them in continuous trading, and it also sends prices
+off the new tick grid and below the new base. The engine's trading state
+and reference and the feed-rebuilt book are compared with the model's at
+every drain. ``top_redefine_busy_behind``, ``top_redefine_emptied`` and
+``top_redefine_new_ladder`` also run at the default build.
+
+6.7 Auction at the Minimum Range
+--------------------------------
+
+``top_min_auction`` and ``top_min2_auction`` run four auction rounds on the
+one instrument of the minimum-range builds, with one and two messages in
+flight. Each round puts the instrument into call, builds a book that
+crosses from tick 0 to tick 63 with icebergs among random orders, takes an
+indicative from the timer, cancels, moves and adds orders in call with the
+timer at 60 cycles, takes a last indicative, and leaves call for
+continuous trading, pre-open, halted and closed in turn. The first and the
+last indicative and the uncross price and volume are compared with the
+model's uncross of the book, the uncross must run at least one scan step
+and leave no crossed book, and every fill is checked by the scoreboard. At
+least two indicatives per round must be journaled.
 
 7 Mutants
 =========
@@ -810,7 +890,9 @@ Covergroup                  Bins                                                
 ``cg_message_outcome``      message kind with outcome: fill, fill and rest, fill and        every journaled message
                             cancel, rest, cancel, self-trade reduction, each reject
                             reason that the kind can meet, mass cancel with and without
-                            cancels, and acceptance of each admin message
+                            cancels, acceptance of each admin message, and an instrument
+                            definition refused with ``RsnBookNotEmpty`` or accepted for
+                            an instrument already defined
 ``cg_ingress_reject``       each ingress reject reason                                      reject reports on the report ports
 ``cg_order_type``           time in force crossed with order type                           new orders past the front checks
 ``cg_self_trade``           mode crossed with an iceberg aggressor, an iceberg resting      new orders with a self-trade cancel or
@@ -830,6 +912,12 @@ Covergroup                  Bins                                                
                             with a skew window of 0 and 10,000 ns
 ``cg_report_backpressure``  each report port stalled by its receiver                        report ports
 ==========================  ==============================================================  ==========================================
+
+A definition counts as accepted for an instrument already defined when an
+accepted definition with the enable bit set is the last accepted definition
+of that instrument in the journal since reset. Because such a definition
+passes only over an empty book, this bin is the accepted side of the
+``RsnBookNotEmpty`` rule.
 
 A halt counts as sequenced between two messages in flight when it was
 released before the message ahead of it on the instrument was committed to
@@ -855,6 +943,10 @@ top_cover_rejects          modify rejects, cancel and mass cancel of a bad instr
                            the admin rejects
 top_cover_order_types      each order type with each time in force against a resting level
 =========================  ====================================================================
+
+The two definition bins are hit by the tests of section 6.6, the refusal by
+``top_redefine_busy_*`` and the acceptance by ``top_redefine_emptied``,
+``top_redefine_new_ladder`` and every ``top_redefine_busy_*`` run.
 
 The bins below are not defined, because no run can reach them:
 
@@ -979,8 +1071,6 @@ Top module               File list
 ``tb_top``               ``dv/top/tb_top_large.f``
 ``tb_top``               ``dv/top/tb_top_min.f``
 ``tb_top``               ``dv/top/tb_top_min2.f``
-``tb_crl_book``          ``dv/unit/book/tb_crl_book_links.f``
-``tb_crl_book_default``  ``dv/unit/book/tb_crl_book.f``
 ``tb_crl_book_default``  ``dv/unit/book/tb_crl_book_links.f``
 ``tb_crl_book_lean``     ``dv/unit/book/tb_crl_book.f``
 =======================  ====================================
@@ -992,6 +1082,14 @@ branches and 198 of 198 cover points), and so did ``make coverage`` on the
 data of ``make test JOBS=3`` after the change. One branch of
 ``crl_match_pipe`` (the three-stage find-first-set) is reached only at the
 large corner, so the large-corner book build keeps its counters.
+
+The book tests of ``tb_crl_book`` and ``tb_crl_book_default`` all use
+``dv/unit/book/tb_crl_book_links.f``, which binds the link read checker
+into the matching core, so each of the two tops is compiled once instead of
+twice. All 103 runs of these tests passed with the checker bound, except
+the known failing ``book_session_cancel_pairs`` (section 6.4). The counted
+``tb_crl_book`` build now also holds the link checker, and ``make
+coverage`` has not been run since.
 
 9.3 Build Options
 -----------------
@@ -1006,9 +1104,12 @@ Option                             Reason
                                    lint`` holds the RTL to ``-Wall``
 ``--x-initial unique``,            every run starts from random initial state, set by the seed
 ``--x-assign unique``
-``OPT_FAST=-O0``                   unit testbenches, whose cost is nearly all in g++
+``OPT_FAST=-O0``,                  unit testbenches, whose cost is nearly all in g++. The two
+``OPT_SLOW=-O0``                   levels are spelt alike, so ccache serves the second
+                                   precompiled header from the first
 ``OPT_FAST=-O1``                   the top-level, book and auction testbenches, whose runs are
                                    long, with every C++ file over 4 MB at ``-O0``
+``--output-groups 0``              the small and default top-level builds only (see below)
 ``--coverage-line``,               line, branch and cover point data for ``make coverage``, with
 ``--coverage-user``,               the line and branch counters limited to ``rtl/`` by the
 ``crl_tb_cover.vlt``               configuration file
@@ -1044,12 +1145,11 @@ and auction testbenches are therefore built at ``-O1`` with a makefile
 ``run_tests``) that compiles every file over 4 MB at ``-O0``, without the
 precompiled header, which g++ takes only at the level it was built with.
 The probe tests put the test tasks of the top-level testbench into one
-file of about 6 MB, so that file is compiled at ``-O0`` as well, and the
-probes are compiled into the small and default top-level builds only
-(``CRL_TB_PROBES``). No model file of any testbench comes near 4 MB. The table
-below compares the CPU time of these builds and their runs in the last CI
-run, all at ``-O0``, with ``make test JOBS=3`` after the change (section
-9.4).
+file of about 6 MB, and the probes are compiled into the small and default
+top-level builds only (``CRL_TB_PROBES``). No model file of any testbench
+comes near 4 MB. The table below compares the CPU time of these builds and
+their runs in the last CI run, all at ``-O0``, with ``make test JOBS=3``
+after the change (section 9.4).
 
 ==================================================  ===============  ===============
 Build                                               Before (s)       After (s)
@@ -1061,6 +1161,33 @@ Build                                               Before (s)       After (s)
 ``tb_crl_book_default``, 6 runs                     258              62
 ``tb_crl_auction``, build and 6 runs                39               14
 ==================================================  ===============  ===============
+
+A build that gets one job (``--build-jobs 1``, the normal case in CI) has
+its C++ files joined into one file per job, because Verilator's
+``--output-groups`` follows ``--build-jobs``. The large file of the book
+builds stays outside the joined file, but the 6 MB file of the two probe
+builds is joined with the rest and compiled at ``-O1``. Those two builds are
+therefore compiled with ``--output-groups 0``, so that the 4 MB rule reaches
+that file. The other builds compile and run faster joined. The table below
+gives the CPU time of ``run_tests --jobs 1`` on one build, and of runs of the
+same tests on both binaries, on a busy machine.
+
+===================================  ==============  ==============
+Build                                Joined (s)      One by one (s)
+===================================  ==============  ==============
+``tb_top_small.f``, build            418             239
+``tb_top_small.f``, 5 runs           11.5            16.6
+``tb_top_default.f``, build          510             312
+``tb_top_default.f``, 5 runs         51.4            62.3
+``tb_top_large.f``, build            197             299
+``tb_top_large.f``, ``top_smoke``    35              42
+``tb_crl_book``, build               112             121
+===================================  ==============  ==============
+
+A second build of each one by one, two at a time, took 296 s (small) and
+342 s (default), so the two builds gain about 150 s and 180 s. The 117 runs
+of the small build took 205 s joined and lose about 90 s one by one, and
+the 40 runs of the default build lose about the same.
 
 When ``ccache`` is installed, ``run_tests`` passes it to the Verilator make
 files. Its cache lies in the build folder (``build/test/ccache``), so the
@@ -1101,3 +1228,43 @@ small and default builds and before the 4 MB rule took 217 CPU-minutes.
 The run before the probe tests, the retire queue proof and the release
 link proofs were added took 131 CPU-minutes. No run on a 2-core machine
 has been measured, so ``.ci/run`` prints no figure for one.
+
+The three changes below came after that run. Each was measured on a few
+builds and runs (user plus system CPU time from ``/usr/bin/time`` or
+``logs/times.tsv``, on a machine busy with a layout), and the new total is
+estimated by taking the measured savings from the split above. No full CI
+run has been made since.
+
+==========================================  ==========================================  ===========
+Change                                      Measured                                    Saving (s)
+==========================================  ==========================================  ===========
+Book tests of ``tb_crl_book`` and           two builds fewer (110 s and 98 s), runs     200
+``tb_crl_book_default`` on                  6 s longer
+``tb_crl_book_links.f`` (section 9.2)
+``OPT_SLOW=-O0`` on the unit builds         4 to 5 s per precompiled header, 19         85
+                                            builds with two headers
+Probe builds one by one (section 9.3)       builds about 150 s and 180 s shorter,       150
+                                            runs about 180 s longer
+Total                                                                                   435
+==========================================  ==========================================  ===========
+
+This gives about 10,380 s, or 173 CPU-minutes, which is still above the aim
+of 150. The largest remaining costs were located but not cut:
+
+- Of the two large-corner runs timed, ``top_smoke_large`` took 37 s of CPU
+  and ``top_random_16inst_large`` 51 s, most of it in the initial walk of
+  262,144 order slots. Three assertions of the order pool read arrays of
+  one bit per slot (``in_use_shadow``, ``linked_shadow`` and ``held_q``),
+  and Verilator copies every sampled array in every time step. In
+  ``top_smoke_large`` that copy and the rest of the sampling took 32 % of
+  the ``perf`` samples. Sampling a registered bit of the addressed slot
+  instead would remove most of it from every large-corner run.
+- The three ``release_port`` inductions take 80 to 142 s each with
+  Bitwuzla, 142 s for ``release_port0``. On that proof Yices and Boolector
+  at the same depth were stopped unfinished after about 100 s of CPU, and
+  ``--nopresat`` after 128 s, so no faster engine was shown. ``smtbmc
+  --syn`` had not left synthesis after three minutes.
+- In ``make elab`` the ``check`` pass on the flattened large build takes
+  52 of its 109 s.
+- The 6 MB file of test tasks of the small build compiles in 270 s at
+  ``-O1`` and in 164 s at ``-Og``, against 26 s at ``-O0``.

@@ -46,6 +46,10 @@ against its reference model.
 - Front pipeline: tick and lot conversion without a divider, quantity limits,
   permissions, 48-bit notional limit through a pipelined 32x32 multiply,
   config barriers, slot allocation in sequence order, pool-empty reject.
+  An instrument definition waits until it is the oldest message in flight
+  and is refused while orders of the instrument hold slots, counted per
+  instrument from the slots taken and returned. An accepted definition
+  returns the instrument to closed and sends that state on the feed.
 - Dispatcher: per-instrument serialization, barriers, two-op park rule, and
   a registered take of the matching core's issue offer.
 - Matching core as an overlapped op pipeline: a new op every 4 cycles, up to
@@ -278,13 +282,18 @@ prints the wall and CPU time of each and of the whole run, and closes with
 one line that adds up their counts. The top-level, book and auction
 benches are compiled at -O1, except the C++ files over 4 MB, which hold
 their test tasks and are compiled at -O0. The probe tests are compiled
-into the small and default top-level builds only, and seven builds whose
-data adds nothing to the coverage figures are compiled without counters. A clean-clone run of `.ci/run` with an empty HOME on an
-8-core machine ended with `553 passed, 0 failed` in 26 min 23 s of wall time
-and 180 CPU-minutes (CPU seconds: lint 67, test 8,293, coverage 9, elab
-485, mutants-ci 1,013, formal 952). In that run `make coverage` measured
-99.9 % of lines (2,703 of 2,707) and 98.9 % of branches (1,260 of 1,274)
-over the default and lean builds, with all 198 cover points hit.
+into the small and default top-level builds only, and those two builds
+are compiled file by file, because Verilator would otherwise join their
+test tasks with the model code at -O1. Five builds whose data adds nothing
+to the coverage figures are compiled without counters. A clean-clone run
+of `.ci/run` with an empty HOME on an 8-core machine ended with
+`553 passed, 0 failed` in 26 min 23 s of wall time and 180 CPU-minutes
+(CPU seconds: lint 67, test 8,293, coverage 9, elab 485, mutants-ci 1,013,
+formal 952). In that run `make coverage` measured 99.9 % of lines (2,703 of
+2,707) and 98.9 % of branches (1,260 of 1,274) over the default and lean
+builds, with all 198 cover points hit. The build changes made since are
+estimated from measured builds and runs to save about 435 s of CPU
+(Corella-ME Verification, section 9.4). No full run has followed them.
 
 Outside CI: `make model` runs the two Murphi protocol models (needs rumur),
 `make mutants` runs and records every row of the mutant table, and
@@ -295,9 +304,9 @@ times one unit alone.
 
 `make pnr` (`syn/run pnr`) runs the stock OpenROAD flow on ASAP7 from
 syn/crl_pnr.mk and syn/crl_constraints.sdc at 1,876 ps and checks the slow
-(WC) and fast (BC) corners. The minimum-range build has 414,814 standard
+(WC) and fast (BC) corners. The minimum-range build has 421,548 standard
 cells after synthesis, so each of its twelve units is laid out alone with
-the same config and constraints, and the 77 cells of engine glue are not
+the same config and constraints, and the 78 cells of engine glue are not
 laid out. `make pnr UNITS='ladder instrument'` lays out only the named
 units, each in its own folder, and ends with one line per unit and a
 closing verdict. A unit fails unless it has non-negative setup and hold
@@ -305,8 +314,11 @@ slack at both corners, recovery and removal checks on rst_ni at both
 corners with non-negative slack, a delay on every port, every signal net
 routed and no router violation. Reset recovery and removal are timed from
 clock tree synthesis on. The table below gives the units laid out so far,
-the ladder and the instrument unit on 2 cores, and the dispatcher and
-control on 3.
+the ladder and the instrument unit on 2 cores, the dispatcher and control
+on 3, and the auction unit on 6. The auction's first detailed route was
+stopped by the machine's memory limit (11.3 GB peak beside other builds),
+and the flow was resumed from its global route on 4 cores; its wall time
+is the sum of both runs.
 
 | Unit | Cells | Macros | Setup WC / BC (ps) | Hold WC / BC (ps) | Recovery / removal WC (ps) | Nets routed | Router violations | Wall |
 |---|---|---|---|---|---|---|---|---|
@@ -314,6 +326,8 @@ control on 3.
 | instrument | 5,426 | 0 | +541.8 / +846.2 | +60.6 / +28.1 | +1,020.3 / +100.4 | 5,124 of 5,124 | 0 | 62 min |
 | dispatch | 10,517 | 0 | +507.4 / +791.9 | +80.5 / +35.9 | +1,043.6 / +107.0 | 10,768 of 10,768 | 0 | 52 min |
 | control | 21,148 | 0 | +29.0 / +195.7 | +69.8 / +31.1 | +73.5 / +102.7 | 20,050 of 20,050 | 0 | 79 min |
+| auction | 29,826 | 0 | +169.7 / +691.5 | +43.7 / +18.0 | +1,093.2 / +74.3 | 27,973 of 27,973 | 0 | 85 min |
+
 `make netlist-test UNIT=name` runs top_min_random (seed 1) in Verilator
 with the unit's routed netlist in place of its RTL inside a copy of
 crl_engine, every cell replaced by its Liberty function and the macros
@@ -322,8 +336,8 @@ whose outputs are compared every cycle. `make netlist-reset UNIT=name`
 starts the unit's routed netlist from unknown state in Icarus with the
 ASAP7 cell models and checks that its control outputs
 (dv/netlist/crl_unit_controls.txt) are known for 1,088 cycles after reset.
-Both passed on the routed ladder, instrument, dispatch and control
-netlists. Without UNIT both targets take the whole-build netlist of `syn/run synth min`, on which
+Both passed on the routed ladder, instrument, dispatch, control and
+auction netlists. Without UNIT both targets take the whole-build netlist of `syn/run synth min`, on which
 `make netlist-reset` passed before the timing changes and
 `make netlist-test` did not finish its Verilator build.
 
@@ -342,11 +356,14 @@ a weakness found by review, with its reason.
   margin is within the run-to-run spread of the mapping seen at this
   logic depth (up to about 250 ps). These are the best figures of two
   attempts at the clock.
-- `make pnr` has passed on the ladder, instrument, dispatch and control
-  units of the minimum-range build. A layout of the order pool was stopped
-  in macro placement after 30 minutes to free the machine for CI. The
-  other units have not been laid out, and match, journal and risk are past
-  what routes in the memory of this machine. Paths between units are timed
+- `make pnr` has passed on the ladder, instrument, dispatch, control and
+  auction units of the minimum-range build. A layout of the order pool was
+  stopped in macro placement after 30 minutes to free the machine for CI.
+  The sequencer, ingress and report units (45,001, 41,263 and 36,274 cells
+  after synthesis) have not been laid out: the auction's 27,056 cells took
+  85 minutes and 11.3 GB, so each would take most of a session's long-run
+  time. Match, journal and risk are past what routes in the memory of this
+  machine. These are the results of two attempts at the layout. Paths between units are timed
   only as 40 % port budgets, and the engine glue is not laid out.
   The control unit closes setup at the slow corner by +29.0 ps.
 - The netlist checks run one unit's routed netlist inside the RTL engine
@@ -354,7 +371,7 @@ a weakness found by review, with its reason.
   (`make netlist-reset UNIT=name`), on one test and one seed, as a
   zero-delay simulation with every unit input held at zero for the reset
   check. The whole-build `make netlist-test` does not finish on the
-  415,000-cell netlist.
+  422,000-cell netlist.
 - Beside 4-step auction scans spaced apart on one instrument, 0.94 of the
   op slots are used at a window of 16 messages (small, default) and 0.98 at
   32 (large), against every slot (top_scan_slot_use, _default, _large, known
@@ -398,23 +415,27 @@ a weakness found by review, with its reason.
   corner, by where the message reaches the dispatcher in the core's 4-cycle
   slot. The c9 stage added one cycle, and the earlier figure of 33 was
   measured at a better slot phase. The target of 48 is met.
-- No minimum-range test puts an instrument into call, so the auction scan
-  is not run at 64 ticks with one message in flight.
-- The interface does not say what a definition of an instrument that is
-  already defined does to its state, reference price and resting orders.
-  The top-level model returns it to closed with no reference, and the
-  tests redefine only instruments with empty books.
-- The top-level scoreboard does not check the timestamp of an idle or
-  failed-port disconnect against the port's heartbeats, and it does not
-  model the report-drop counter, which the probe tests count themselves.
+- The scoreboard knows the failure cycle of a port only from the last read
+  of `RegPortFailed` that showed it in service, so a failed-port disconnect
+  stamp is checked to within the heartbeats received from then until the
+  disconnect is journaled. The time from an idle lapse or a failure to the
+  disconnect is not bounded by the interface and is not checked. In one
+  round of probe_link_idle_cod the stamps put the first idle disconnect
+  about 1.3 us after the bound ran out, against about 25 ns in the other
+  idle cases; this is read from the stamps and has not been traced in the
+  design. The report-drop count is compared only at drained checkpoints.
+- No shipped build has more instruments than sessions, so the risk unit's
+  walk over max(NumSessions, NumInstruments) rows is checked by an
+  assertion in every build but not run where the instruments are the
+  longer table.
 - Replay does not restore port watermarks, ports' previous timestamps, token
   buckets, idle timers or failed ports (Corella-ME Interface, section 7.4).
-- `.ci/run` takes 180 CPU-minutes, against the aim of 150. The probe tests
-  and proofs added in this release raised it from 131 to 217, and
-  compiling the probes into the small and default builds only, with every
-  C++ file over 4 MB at -O0, brought it back to 180. The test builds take
-  4,626 s of CPU and the runs 3,665 s, of which the 26 large-corner runs
-  take about 2,300 s. No run on a 2-core machine has been measured.
+- `.ci/run` took 180 CPU-minutes in its last full run, against the aim of
+  150, and the changes since are estimated to bring it to about 173. The
+  test builds took 4,626 s of CPU and the runs 3,665 s, of which the 26
+  large-corner runs took about 2,300 s, much of it in the initial walk of
+  the order pool, where Verilator copies the order pool's per-slot assertion
+  arrays in every time step. No run on a 2-core machine has been measured.
 - Large-corner top-level tests take one to several minutes of CPU each.
 - Mutant m022 (order pool) is killed by formal_link_port, a check of the
   pool's next-link port against the read-and-hold behaviour of the RAM
