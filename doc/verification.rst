@@ -1204,61 +1204,55 @@ are waiting, each compile gets one job (``--build-jobs 1``).
 target and of the whole run. CPU time covers every process that a target
 started and waited for. ``formal`` runs beside the other targets, so its
 wall time overlaps theirs. The last clean-clone run with an empty ``HOME``
-on an idle 8-core machine ended with ``553 passed, 0 failed`` in 26 minutes
-23 seconds of wall time and 180 CPU-minutes, against the aim of 150. Its
-targets are listed below.
+on an 8-core machine, with two syntheses of the OpenROAD flow running
+beside it, ended with ``573 passed, 0 failed`` in 18 minutes 9 seconds of
+wall time and 117 CPU-minutes, within the aim of 150. Its targets are
+listed below.
 
 ================  ============  ============
 Target            Wall (s)      CPU (s)
 ================  ============  ============
-``lint``          87            67
-``test``          1,158         8,293
-``coverage``      9             9
-``elab``          175           485
-``mutants-ci``    154           1,013
-``formal``        584           952
-whole run         1,583         10,819
+``lint``          71            48
+``test``          777           5,403
+``coverage``      6             6
+``elab``          103           278
+``mutants-ci``    132           675
+``formal``        834           631
+whole run         1,089         7,041
 ================  ============  ============
 
-Of the 8,293 s of ``test``, the builds took 4,626 s and the runs 3,665 s.
-The six top-level builds took 220 to 760 s each, the two with the probe
-tests the most, and the 19 top-level and 7 book runs at the large corner
-took about 2,300 s. The same tree before the probes were confined to the
-small and default builds and before the 4 MB rule took 217 CPU-minutes.
-The run before the probe tests, the retire queue proof and the release
-link proofs were added took 131 CPU-minutes. No run on a 2-core machine
-has been measured, so ``.ci/run`` prints no figure for one.
+Of the 5,403 s of ``test``, the 44 builds took 2,819 s and the runs
+2,583 s. The six top-level builds took 166 to 379 s each, and the 29
+large-corner runs (top level and book) took 1,282 s. The run before the
+changes below took 180 CPU-minutes (test 8,293 s, of which builds 4,626 s
+and runs 3,665 s, and about 2,300 s in 26 large-corner runs). No run on a
+2-core machine has been measured, so ``.ci/run`` prints no figure for one.
 
-The three changes below came after that run. Each was measured on a few
-builds and runs (user plus system CPU time from ``/usr/bin/time`` or
-``logs/times.tsv``, on a machine busy with a layout), and the new total is
-estimated by taking the measured savings from the split above. No full CI
-run has been made since.
+The changes between the two runs are listed below. Their savings were
+first measured on single builds and runs on a busy machine, and the whole
+run then confirmed the total.
 
-==========================================  ==========================================  ===========
-Change                                      Measured                                    Saving (s)
-==========================================  ==========================================  ===========
-Book tests of ``tb_crl_book`` and           two builds fewer (110 s and 98 s), runs     200
+==========================================  ==========================================
+Change                                      Measured on single builds and runs
+==========================================  ==========================================
+Book tests of ``tb_crl_book`` and           two builds fewer (110 s and 98 s), runs
 ``tb_crl_book_default`` on                  6 s longer
 ``tb_crl_book_links.f`` (section 9.2)
-``OPT_SLOW=-O0`` on the unit builds         4 to 5 s per precompiled header, 19         85
+``OPT_SLOW=-O0`` on the unit builds         4 to 5 s per precompiled header, 19
                                             builds with two headers
-Probe builds one by one (section 9.3)       builds about 150 s and 180 s shorter,       150
+Probe builds one by one (section 9.3)       builds about 150 s and 180 s shorter,
                                             runs about 180 s longer
-Total                                                                                   435
-==========================================  ==========================================  ===========
+Order pool shadow assertions on single      ``top_smoke_large`` 49.2 s of CPU before
+bits                                        and 43.1 s after
+==========================================  ==========================================
 
-This gives about 10,380 s, or 173 CPU-minutes, which is still above the aim
-of 150. The largest remaining costs were located but not cut:
+The order pool keeps three simulation-only arrays of one bit per slot
+(``in_use_shadow``, ``linked_shadow`` and ``held_q``) for its assertions.
+A ``perf`` profile of ``top_smoke_large`` put 32 % of its samples in the
+sampling of those arrays while the assertions indexed them, and the
+assertions now read one bit taken from the array by a continuous
+assignment. Places still open:
 
-- Of the two large-corner runs timed, ``top_smoke_large`` took 37 s of CPU
-  and ``top_random_16inst_large`` 51 s, most of it in the initial walk of
-  262,144 order slots. Three assertions of the order pool read arrays of
-  one bit per slot (``in_use_shadow``, ``linked_shadow`` and ``held_q``),
-  and Verilator copies every sampled array in every time step. In
-  ``top_smoke_large`` that copy and the rest of the sampling took 32 % of
-  the ``perf`` samples. Sampling a registered bit of the addressed slot
-  instead would remove most of it from every large-corner run.
 - The three ``release_port`` inductions take 80 to 142 s each with
   Bitwuzla, 142 s for ``release_port0``. On that proof Yices and Boolector
   at the same depth were stopped unfinished after about 100 s of CPU, and

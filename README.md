@@ -286,14 +286,12 @@ into the small and default top-level builds only, and those two builds
 are compiled file by file, because Verilator would otherwise join their
 test tasks with the model code at -O1. Five builds whose data adds nothing
 to the coverage figures are compiled without counters. A clean-clone run
-of `.ci/run` with an empty HOME on an 8-core machine ended with
-`553 passed, 0 failed` in 26 min 23 s of wall time and 180 CPU-minutes
-(CPU seconds: lint 67, test 8,293, coverage 9, elab 485, mutants-ci 1,013,
-formal 952). In that run `make coverage` measured 99.9 % of lines (2,703 of
-2,707) and 98.9 % of branches (1,260 of 1,274) over the default and lean
-builds, with all 198 cover points hit. The build changes made since are
-estimated from measured builds and runs to save about 435 s of CPU
-(Corella-ME Verification, section 9.4). No full run has followed them.
+of `.ci/run` with an empty HOME on an 8-core machine, beside two syntheses
+of the OpenROAD flow, ended with `573 passed, 0 failed` in 18 min 9 s of
+wall time and 117 CPU-minutes (CPU seconds: lint 48, test 5,403, coverage
+6, elab 278, mutants-ci 675, formal 631). In that run `make coverage`
+measured 99.6 % of lines (2,739 of 2,749) and 98.9 % of branches (1,284 of
+1,298) over the default and lean builds, with all 200 cover points hit.
 
 Outside CI: `make model` runs the two Murphi protocol models (needs rumur),
 `make mutants` runs and records every row of the mutant table, and
@@ -430,13 +428,9 @@ a weakness found by review, with its reason.
   longer table.
 - Replay does not restore port watermarks, ports' previous timestamps, token
   buckets, idle timers or failed ports (Corella-ME Interface, section 7.4).
-- `.ci/run` took 180 CPU-minutes in its last full run, against the aim of
-  150, and the changes since are estimated to bring it to about 173. The
-  test builds took 4,626 s of CPU and the runs 3,665 s, of which the 26
-  large-corner runs took about 2,300 s, much of it in the initial walk of
-  the order pool, where Verilator copies the order pool's per-slot assertion
-  arrays in every time step. No run on a 2-core machine has been measured.
-- Large-corner top-level tests take one to several minutes of CPU each.
+- No run of `.ci/run` on a 2-core machine has been measured.
+- Large-corner top-level tests take 39 to 86 s of CPU each, and each first
+  runs the initial walk of 262,144 order slots.
 - Mutant m022 (order pool) is killed by formal_link_port, a check of the
   pool's next-link port against the read-and-hold behaviour of the RAM
   wrapper. The matching core never uses that hold, so no test of the engine
