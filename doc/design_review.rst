@@ -879,7 +879,8 @@ Rows V3 and V4 were found by the black-box probe tests of the top level.
      - medium
      - The layout constraints give the four entry inputs the flop delay
        when the auction unit is the design, with the reason in the SDC.
-     - ``syn/run unit auction`` (the auction unit has not been laid out)
+     - ``syn/run unit auction`` and ``syn/run pnr auction`` (the layout
+       passes at +169.7 ps at the slow corner)
      - covered, passes
    * - E2
      - The plan's test list left out the uncross behind a sweep (row T7),
