@@ -239,6 +239,19 @@ front reads those settings ahead of dispatch. Every unit that keeps a copy
 of a definition applies it from the retire stream, and only when the
 beat's result is ``ResAdminAck``.
 
+An instrument definition is refused while orders of the instrument hold
+slots, so that a new base price or tick size never lands under resting
+orders. The front counts, per instrument, the slots it hands out and the
+slots that the retire stream returns (one for a result with ``PoolFree`` or
+``PoolUnlinkFree``, one more with ``free_contra``), in two tables of
+NumInstruments rows that each take one read-modify-write per cycle with a
+forward of the row being written. A definition that passed its other checks
+waits at the reorder buffer head, as the pool-empty wait does, until both
+tables have been idle for their read latency and one more cycle. It then
+compares the two rows of its instrument and is refused with
+``RsnBookNotEmpty`` when they differ. The front's initialization walk covers
+max(NumSessions, NumInstruments) rows, so both tables start at zero.
+
 4.4 Dispatch and Hazards
 ------------------------
 
@@ -1041,7 +1054,10 @@ number and the upper half of every channel are kept in one 256-row RAM and
 advance for events that replay suppresses as well. A refilling iceberg fill
 is one execute-and-replenish event. A mass cancel reports once to the
 requester with the count of cancelled orders, and the book changes appear on
-the feed. Feed backpressure stalls retire.
+the feed. Feed backpressure stalls retire. An acknowledged instrument
+definition writes its channel into the channel table and sends ``FeedState``
+closed on that channel. The table write lands in the cycle of the
+definition's own read, so the event takes the channel from the frame.
 
 The formatter adds up the cycles it has waited on each port since that
 port's queue last drained below half. When the sum passes the port timeout,
