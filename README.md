@@ -129,44 +129,42 @@ modules, and then times the netlist with its own OpenROAD script: it counts
 cells per unit, buffers the high-fanout nets with
 `repair_design -pre_placement`, and reports the worst setup slack per unit on
 data pins and macro inputs at the slow corner, at 1,876 ps. No cell is
-placed, so wires have zero length. Its last run was made on the RTL with
-the c9 stage, the registered RAM ports of the core, the registered take of
-the dispatcher and the two-cycle session lists, but before the c7 stage,
-the early slot choice and the registered auction context of this release.
-Synthesis took 1 h 25 min (2.7 GB peak) and the timing script 24 min
-(6.7 GB peak). It ended with 1,075,286 cells after synthesis, 144,715
-buffers added by the repair and 1,633 fakeram and fakeregfile macros of
+placed, so wires have zero length. Its last run was made on this release's
+RTL before the instrument definition rule, whose risk count tables and
+formatter change it does not contain (`syn/run unit risk` gives +233.6 ps
+and `syn/run unit report` +13.9 ps with them). Synthesis took 41 min
+(2.7 GB peak) and the timing script 22 min (6.7 GB peak), beside other
+builds. It ended with 1,066,731 cells after synthesis, 145,019 buffers
+added by the repair and 1,633 fakeram and fakeregfile macros of
 3,553,266 um2, with no slew, capacitance or fanout violation left, and
-`make synth` failed on the two negative slacks of the table. The arrays
-over 4,096 bits in flops are the reorder buffer's stored results and the
-core's stage registers.
+`make synth` failed on the negative slack of the matching core. The arrays
+over 4,096 bits in flops are the reorder buffer's stored results (9,088
+bits) and the core's stage register (7,752 bits).
 
 | Unit | Cells | Area (um2) | Macros | Worst slack (ps) | Failing endpoints |
 |---|---|---|---|---|---|
-| ingress | 149,259 | 21,112 | 13 | +87 | 0 |
-| sequencer | 285,950 | 40,613 | 0 | +543 | 0 |
-| risk | 65,601 | 9,395 | 24 | +262 | 0 |
-| instrument | 5,247 | 781 | 10 | +976 | 0 |
-| dispatch | 18,978 | 2,911 | 24 | +469 | 0 |
-| match | 144,688 | 20,148 | 2 | -122 | 96 |
-| order pool | 90,080 | 9,619 | 872 | +536 | 0 |
-| ladder | 52,879 | 4,963 | 644 | +756 | 0 |
-| auction | 32,629 | 5,255 | 0 | -396 | 146 |
-| journal | 166,549 | 21,996 | 2 | +289 | 0 |
-| report | 167,279 | 22,734 | 18 | +499 | 0 |
-| control | 40,779 | 5,867 | 24 | +310 | 0 |
-| engine glue | 83 | 8 | 0 | +1,323 | 0 |
+| ingress | 146,651 | 21,063 | 13 | +246 | 0 |
+| sequencer | 285,767 | 40,564 | 0 | +646 | 0 |
+| risk | 65,303 | 9,375 | 24 | +325 | 0 |
+| instrument | 5,069 | 763 | 10 | +990 | 0 |
+| dispatch | 18,830 | 2,896 | 24 | +973 | 0 |
+| match | 142,263 | 19,929 | 2 | -168 | 40 |
+| order pool | 90,031 | 9,617 | 872 | +549 | 0 |
+| ladder | 52,972 | 4,970 | 644 | +709 | 0 |
+| auction | 30,596 | 5,252 | 0 | +472 | 0 |
+| journal | 166,106 | 21,955 | 2 | +305 | 0 |
+| report | 168,075 | 22,601 | 18 | +360 | 0 |
+| control | 40,004 | 5,748 | 24 | +249 | 0 |
+| engine glue | 83 | 8 | 0 | +1,268 | 0 |
 
-The worst match path ran from the registered c8 row select through the
-c8 datapath into the c9 stage registers, the path of design review rows C1
-and B2 that the c7 stage of this release shortens. No full-size run has
-been made of this release's RTL. The worst
-auction path ran from the core's stage registers through the bit select of
-a bitmap row and the level-total adder into the scan sums, and this release
-registers the level entry in the core between the two (design review row
-C3). The run before it, on the two-cycle core before
-the timing changes, had failed at -1,038 ps in match, -1,154 ps in the
-ladder and -112 ps in the dispatcher.
+The worst match path runs from the row-read flag of the execute stage
+(`u_exec.row_read_q`), which selects the order row read from the RAM over
+the row the op carries, through the c8 stage into the stage register of
+the next op, 47 cells deep. The same path has +53 ps in the
+minimum-range build. The run before this release, on the RTL before the
+c7 stage, the early slot choice, the registered auction context and the
+auction entry register, had failed in match at -122 ps and in auction at
+-396 ps.
 
 `syn/run synth min` ran the same steps on the minimum-range build of this
 release and passed. Synthesis took 18 min (1.3 GB peak) and the timing
@@ -344,16 +342,13 @@ auction netlists. Without UNIT both targets take the whole-build netlist of `syn
 Each line below is a missed target, a feature not yet built, a failing test or
 a weakness found by review, with its reason.
 
-- Timing at 533 MHz is not closed at full size. The last `make synth`, on
-  the RTL before this release's c7 stage, early slot choice, registered
-  auction context and auction entry register, failed in match (-122 ps)
-  and auction (-396 ps), and no full-size run of this release's RTL
-  exists. On this release `syn/run unit match` passes at +103.6 ps and
-  `syn/run unit auction` at +265.8 ps, timed before placement with zero
-  wire length and with the ports of each unit as budgets. The match
-  margin is within the run-to-run spread of the mapping seen at this
-  logic depth (up to about 250 ps). These are the best figures of two
-  attempts at the clock.
+- Timing at 533 MHz is not closed at full size. This release's
+  `make synth` (on the RTL before the instrument definition rule) fails in
+  match at -168 ps over 40 endpoints, on the path from the execute stage's
+  row-read flag through the c8 stage into the next op's stage register;
+  every other unit passes, auction at +472 ps. `syn/run unit match` passes
+  at +103.6 ps, and `syn/run synth min` gives +53 ps on the same path. These are the best figures of two attempts at the clock, and the
+  path has not been worked on after them.
 - `make pnr` has passed on the ladder, instrument, dispatch, control and
   auction units of the minimum-range build. A layout of the order pool was
   stopped in macro placement after 30 minutes to free the machine for CI.
