@@ -166,34 +166,38 @@ c7 stage, the early slot choice, the registered auction context and the
 auction entry register, had failed in match at -122 ps and in auction at
 -396 ps.
 
-`syn/run synth min` ran the same steps on the minimum-range build of this
-release and passed. Synthesis took 18 min (1.3 GB peak) and the timing
-script 4 min (2.7 GB peak). It gave 421,548 cells after synthesis, 465,220
-after the repair and 43 fakeram and fakeregfile macros, with no slew,
-capacitance or fanout violation left. The table gives the cells after the
-repair and the worst setup slack per unit at the slow corner.
+`syn/run synth min` and `syn/run synth small` ran the same steps on the
+minimum-range build and the small corner, on the same RTL as the full-size
+run. The minimum-range build passed, with synthesis in 18 min (1.3 GB peak)
+and the timing script in 4 min (2.7 GB peak). It gave 421,548 cells after
+synthesis, 465,220 after the repair and 43 fakeram and fakeregfile macros.
+The small corner gave 538,161 cells after synthesis, 594,271 after the
+repair and 77 macros (synthesis 31 min, timing 4 min, 3.3 GB peak), and
+failed in match at -41 ps over 22 endpoints on the path of the full-size
+run. Neither left a slew, capacitance or fanout violation. The table gives
+the cells after the repair and the worst setup slack per unit at the slow
+corner, for the minimum-range build and then the small corner.
 
-| Unit | Cells | Area (um2) | Macros | Worst slack (ps) |
-|---|---|---|---|---|
-| ingress | 45,361 | 6,814 | 0 | +312 |
-| sequencer | 49,754 | 7,164 | 0 | +948 |
-| risk | 68,734 | 9,956 | 8 | +333 |
-| instrument | 5,239 | 780 | 0 | +979 |
-| dispatch | 8,715 | 1,405 | 0 | +1,089 |
-| match | 106,136 | 15,029 | 0 | +53 |
-| order pool | 19,557 | 2,600 | 28 | +768 |
-| ladder | 2,132 | 315 | 3 | +1,013 |
-| auction | 29,806 | 5,163 | 0 | +354 |
-| journal | 71,470 | 9,957 | 2 | +466 |
-| report | 39,331 | 5,580 | 2 | +443 |
-| control | 18,904 | 2,750 | 0 | +425 |
-| engine glue | 81 | 8 | 0 | +1,316 |
+| Unit | Cells (min) | Macros (min) | Slack (min, ps) | Cells (small) | Macros (small) | Slack (small, ps) |
+|---|---|---|---|---|---|---|
+| ingress | 45,361 | 0 | +312 | 52,854 | 9 | +360 |
+| sequencer | 49,754 | 0 | +948 | 49,854 | 0 | +727 |
+| risk | 68,734 | 8 | +333 | 69,753 | 8 | +280 |
+| instrument | 5,239 | 0 | +979 | 14,130 | 0 | +1,014 |
+| dispatch | 8,715 | 0 | +1,089 | 18,729 | 24 | +1,050 |
+| match | 106,136 | 0 | +53 | 106,030 | 0 | -41 |
+| order pool | 19,557 | 28 | +768 | 19,526 | 28 | +629 |
+| ladder | 2,132 | 3 | +1,013 | 8,404 | 4 | +1,033 |
+| auction | 29,806 | 0 | +354 | 29,912 | 0 | +335 |
+| journal | 71,470 | 2 | +466 | 165,979 | 2 | +371 |
+| report | 39,331 | 2 | +443 | 39,648 | 2 | +655 |
+| control | 18,904 | 0 | +425 | 19,371 | 0 | +304 |
+| engine glue | 81 | 0 | +1,316 | 81 | 0 | +1,303 |
 
-The worst match path runs from the row-read flag of the execute stage
-(`u_exec.row_read_q`) into the stage register of the next op, 44 cells
-deep. The run of the
-minimum-range build before the timing changes of the core, the order pool
-and the dispatcher had failed on match (-189 ps) and auction (-25 ps).
+In both builds the worst match path is the one of the full-size run, 44
+cells deep. The run of the minimum-range build before the timing changes
+of the core, the order pool and the dispatcher had failed on match
+(-189 ps) and auction (-25 ps).
 
 Units were also measured one at a time with `syn/run unit NAME`, which maps
 the unit alone with Yosys and ABC on the slow-corner Liberty and times it
@@ -346,8 +350,9 @@ a weakness found by review, with its reason.
   `make synth` (on the RTL before the instrument definition rule) fails in
   match at -168 ps over 40 endpoints, on the path from the execute stage's
   row-read flag through the c8 stage into the next op's stage register;
-  every other unit passes, auction at +472 ps. `syn/run unit match` passes
-  at +103.6 ps, and `syn/run synth min` gives +53 ps on the same path. These are the best figures of two attempts at the clock, and the
+  every other unit passes, auction at +472 ps. `syn/run synth small`
+  fails on the same path at -41 ps, `syn/run synth min` passes on it at
+  +53 ps, and `syn/run unit match` passes at +103.6 ps. These are the best figures of two attempts at the clock, and the
   path has not been worked on after them.
 - `make pnr` has passed on the ladder, instrument, dispatch, control and
   auction units of the minimum-range build. A layout of the order pool was
