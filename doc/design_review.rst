@@ -997,7 +997,8 @@ the one-in-flight builds. The table gives the faults found on the plan.
      - No change. Reading the top row would take the definition through
        the dispatcher, the scheduler and the record stage of the matching
        core, whose timing margin is the thinnest of the engine.
-     - none
+     - risk_random and top_redefine_busy_buy run the count tables built
+       instead
      - not changed
    * - I4
      - A definition returns the instrument to closed with no feed event, so
