@@ -346,14 +346,15 @@ auction netlists. Without UNIT both targets take the whole-build netlist of `syn
 Each line below is a missed target, a feature not yet built, a failing test or
 a weakness found by review, with its reason.
 
-- Timing at 533 MHz is not closed at full size. This release's
-  `make synth` (on the RTL before the instrument definition rule) fails in
-  match at -168 ps over 40 endpoints, on the path from the execute stage's
+- Timing at 533 MHz is not closed at full size. This release's `make
+  synth` (on the RTL before the instrument definition rule) fails in match
+  at -168 ps over 40 endpoints, on the path from the execute stage's
   row-read flag through the c8 stage into the next op's stage register;
-  every other unit passes, auction at +472 ps. `syn/run synth small`
-  fails on the same path at -41 ps, `syn/run synth min` passes on it at
-  +53 ps, and `syn/run unit match` passes at +103.6 ps. These are the best figures of two attempts at the clock, and the
-  path has not been worked on after them.
+  every other unit passes, auction at +472 ps. `syn/run synth small` fails
+  on the same path at -41 ps, `syn/run synth min` passes on it at +53 ps,
+  and `syn/run unit match` passes at +103.6 ps. These are the best figures
+  of two attempts at the clock, and the path has not been worked on after
+  them.
 - `make pnr` has passed on the ladder, instrument, dispatch, control and
   auction units of the minimum-range build. A layout of the order pool was
   stopped in macro placement after 30 minutes to free the machine for CI.
@@ -361,9 +362,10 @@ a weakness found by review, with its reason.
   after synthesis) have not been laid out: the auction's 27,056 cells took
   85 minutes and 11.3 GB, so each would take most of a session's long-run
   time. Match, journal and risk are past what routes in the memory of this
-  machine. These are the results of two attempts at the layout. Paths between units are timed
-  only as 40 % port budgets, and the engine glue is not laid out.
-  The control unit closes setup at the slow corner by +29.0 ps.
+  machine. These are the results of two attempts at the layout. Paths
+  between units are timed only as 40 % port budgets, and the engine glue
+  is not laid out. The control unit closes setup at the slow corner by
+  +29.0 ps.
 - The netlist checks run one unit's routed netlist inside the RTL engine
   (`make netlist-test UNIT=name`) and from unknown state in Icarus
   (`make netlist-reset UNIT=name`), on one test and one seed, as a
