@@ -960,43 +960,45 @@ The bins below are not defined, because no run can reach them:
 -----------
 
 The figures below come from the clean-clone run of ``.ci/run`` described in
-section 9.4. ``make test`` ended with ``457 passed, 0 failed`` and 4 known
-failing, and ``make coverage`` merged the 457 passing runs and ended with
+section 9.4. ``make test`` ended with ``524 passed, 0 failed`` and 4 known
+failing, and ``make coverage`` merged 480 runs and ended with
 ``result: PASS``. The figures per unit are listed below.
 
 ==================  ========================  ========================
 Unit                Lines                     Branches
 ==================  ========================  ========================
-Auction             137 of 137 (100.0 %)      32 of 34 (94.1 %)
+Auction             137 of 137 (100.0 %)      24 of 26 (92.3 %)
 Common cells        64 of 64 (100.0 %)        42 of 42 (100.0 %)
 Control             239 of 239 (100.0 %)      131 of 132 (99.2 %)
 Dispatcher          46 of 46 (100.0 %)        24 of 24 (100.0 %)
 Engine top          1 of 1 (100.0 %)          2 of 2 (100.0 %)
-Ingress             248 of 248 (100.0 %)      70 of 72 (97.2 %)
+Ingress             249 of 249 (100.0 %)      72 of 74 (97.3 %)
 Instrument          40 of 40 (100.0 %)        26 of 26 (100.0 %)
 Journal             220 of 222 (99.1 %)       128 of 130 (98.5 %)
 Ladder              21 of 21 (100.0 %)        4 of 4 (100.0 %)
-Matching core       881 of 881 (100.0 %)      476 of 482 (98.8 %)
-Order pool          131 of 133 (98.5 %)       88 of 90 (97.8 %)
-Report              229 of 229 (100.0 %)      88 of 88 (100.0 %)
-Risk                236 of 236 (100.0 %)      53 of 54 (98.1 %)
+Matching core       995 of 995 (100.0 %)      516 of 520 (99.2 %)
+Order pool          132 of 134 (98.5 %)       90 of 92 (97.8 %)
+Report              234 of 234 (100.0 %)      90 of 90 (100.0 %)
+Risk                267 of 273 (97.8 %)       75 of 76 (98.7 %)
 Sequencer           94 of 94 (100.0 %)        60 of 60 (100.0 %)
-Total               2,587 of 2,591 (99.8 %)   1,224 of 1,240 (98.7 %)
+Total               2,739 of 2,749 (99.6 %)   1,284 of 1,298 (98.9 %)
 ==================  ========================  ========================
 
 The line figure counts the lines of statements in procedural blocks, where
 Verilator places its line points. Continuous assignments carry no point, so
 their logic is seen only through the branches that use it, and toggle
-coverage is not measured. All 198 cover point bins were hit.
+coverage is not measured. All 200 cover point bins were hit.
 
-The four lines not run are the replay reader's handling of an orphan result
-(2) and two lines of the order pool's session-list passes (2). The 16
-branches not taken lie in the auction's nearest-tick clamps (2), a
-cancel-on-disconnect walk that emits nothing (1), the ingress token refill
-at a carry of the time and at a full bucket (2), the replay reader's orphan
-result and late sequence compare (2), the matching core's scheduler,
-outcome and level write (6), the order pool's session-list passes (2), and
-the risk front end's wait for the order pool to settle (1).
+The ten lines not run are the replay reader's handling of an orphan result
+(2), two lines of the order pool's session-list passes (2), and the delay
+stages of the risk unit's count tables for a read latency above one (6),
+which no build has. The 14 branches not taken lie in the auction's
+nearest-tick clamps (2), a cancel-on-disconnect walk that emits nothing
+(1), the ingress token refill at a carry of the time and at a full bucket
+(2), the replay reader's orphan result and late sequence compare (2), the
+matching core's scheduler and level write (4), the order pool's
+session-list passes (2), and the risk front end's wait for the order pool
+to settle (1).
 
 9 CI
 ====
