@@ -159,8 +159,9 @@ bits) and the core's stage register (7,752 bits).
 
 The worst match path runs from the row-read flag of the execute stage
 (`u_exec.row_read_q`), which selects the order row read from the RAM over
-the row the op carries, through the c8 stage into the stage register of
-the next op, 47 cells deep. The same path has +53 ps in the
+the row the op carries, to a bit of the c10 stage register (`op_q[10]`),
+47 cells deep. The synthesis report names only the two ends, so the cells
+between them have not been traced. The same path has +53 ps in the
 minimum-range build. The run before this release, on the RTL before the
 c7 stage, the early slot choice, the registered auction context and the
 auction entry register, had failed in match at -122 ps and in auction at
@@ -349,8 +350,8 @@ a weakness found by review, with its reason.
 - Timing at 533 MHz is not closed at full size. This release's `make
   synth` (on the RTL before the instrument definition rule) fails in match
   at -168 ps over 40 endpoints, on the path from the execute stage's
-  row-read flag through the c8 stage into the next op's stage register;
-  every other unit passes, auction at +472 ps. `syn/run synth small` fails
+  row-read flag to the c10 stage register, whose cells have not been
+  traced; every other unit passes, auction at +472 ps. `syn/run synth small` fails
   on the same path at -41 ps, `syn/run synth min` passes on it at +53 ps,
   and `syn/run unit match` passes at +103.6 ps. These are the best figures
   of two attempts at the clock, and the path has not been worked on after
