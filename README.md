@@ -160,9 +160,12 @@ bits) and the core's stage register (7,752 bits).
 The worst match path runs from the row-read flag of the execute stage
 (`u_exec.row_read_q`), which selects the order row read from the RAM over
 the row the op carries, to a bit of the c10 stage register (`op_q[10]`),
-47 cells deep. The synthesis report names only the two ends, so the cells
-between them have not been traced. The same path has +53 ps in the
-minimum-range build. The run before this release, on the RTL before the
+47 cells deep. The same path has +53 ps in the minimum-range build. Timed
+again there without the repair's buffers (OpenSTA on the netlist of
+`syn/run synth min`), it has +230.5 ps and runs through the flag's buffers
+and about 30 cells of adder and compare logic (XNOR, majority and XOR
+cells), whose flattened names do not say which RTL signals they compute,
+so the path has not been traced to the RTL. The run before this release, on the RTL before the
 c7 stage, the early slot choice, the registered auction context and the
 auction entry register, had failed in match at -122 ps and in auction at
 -396 ps.
