@@ -464,8 +464,8 @@ package tb_top_pkg;
       drain(100_000, "configuration");
     endtask
 
-    // The book is emptied first, because the specification does not say what a
-    // new definition does to resting orders
+    // The book is emptied first, because a definition is refused while
+    // orders of the instrument rest
     task redefine(int instrument, int unsigned lot_size, int unsigned max_lots,
                   int unsigned band_ticks);
       drain();
