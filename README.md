@@ -332,6 +332,15 @@ is the sum of both runs.
 | control | 21,148 | 0 | +29.0 / +195.7 | +69.8 / +31.1 | +73.5 / +102.7 | 20,050 of 20,050 | 0 | 79 min |
 | auction | 29,826 | 0 | +169.7 / +691.5 | +43.7 / +18.0 | +1,093.2 / +74.3 | 27,973 of 27,973 | 0 | 85 min |
 
+A layout of the report unit on 8 cores (37,926 cells and 2 fakeregfile
+macros, 44 min, 14.9 GB peak) routed all 36,174 signal nets with no router
+violation and met setup (+25.2 ps WC, +206.4 ps BC), recovery and removal,
+and failed hold at both corners (-6.7 ps over 79 endpoints WC, -22.2 ps
+over 144 BC). The worst hold path ends at a write-data pin of the channel
+sequence table's macro, whose clock branch is delayed by the balancing
+buffers of the clock tree and whose Liberty model asks for 50 ps of hold.
+A hold margin for the flow's hold repair was not tried.
+
 `make netlist-test UNIT=name` runs top_min_random (seed 1) in Verilator
 with the unit's routed netlist in place of its RTL inside a copy of
 crl_engine, every cell replaced by its Liberty function and the macros
@@ -362,11 +371,13 @@ a weakness found by review, with its reason.
 - `make pnr` has passed on the ladder, instrument, dispatch, control and
   auction units of the minimum-range build. A layout of the order pool was
   stopped in macro placement after 30 minutes to free the machine for CI.
-  The sequencer, ingress and report units (45,001, 41,263 and 36,274 cells
-  after synthesis) have not been laid out: the auction's 27,056 cells took
+  The sequencer and ingress units (45,001 and 41,263 cells after
+  synthesis) have not been laid out: the auction's 27,056 cells took
   85 minutes and 11.3 GB, so each would take most of a session's long-run
-  time. Match, journal and risk are past what routes in the memory of this
-  machine. These are the results of two attempts at the layout. Paths
+  time. The report unit was laid out and fails hold at the write-data pins
+  of its macro (-6.7 ps WC, -22.2 ps BC), with setup met and every net
+  routed. Match, journal and risk are past what routes in the memory of
+  this machine. These are the results of two attempts at the layout. Paths
   between units are timed only as 40 % port budgets, and the engine glue
   is not laid out. The control unit closes setup at the slow corner by
   +29.0 ps.
