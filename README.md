@@ -339,7 +339,9 @@ and failed hold at both corners (-6.7 ps over 79 endpoints WC, -22.2 ps
 over 144 BC). The worst hold path ends at a write-data pin of the channel
 sequence table's macro, whose clock branch is delayed by the balancing
 buffers of the clock tree and whose Liberty model asks for 50 ps of hold.
-A hold margin for the flow's hold repair was not tried.
+A hold margin for the flow's hold repair was not tried. `make
+netlist-reset UNIT=report` and `make netlist-test UNIT=report` pass on its
+routed netlist, which these zero-delay checks do not time.
 
 `make netlist-test UNIT=name` runs top_min_random (seed 1) in Verilator
 with the unit's routed netlist in place of its RTL inside a copy of
