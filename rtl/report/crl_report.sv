@@ -195,7 +195,7 @@ module crl_report #(
   assign define_ack = head_pop & head.first & (head.result.kind == ResAdminAck);
   assign session_define = define_ack & (head.frame.header.msg_type == MsgSessionDefine) &
                           (32'(session_body.session) < NumSessions);
-  assign inst_define    = define_ack & (head.frame.header.msg_type == MsgInstDefine) &
+  assign inst_define    = head_pop & head_inst_define &
                           (32'(inst_body.instrument) < NumInstr);
   assign head_inst_define = head.first & (head.result.kind == ResAdminAck) &
                             (head.frame.header.msg_type == MsgInstDefine);
