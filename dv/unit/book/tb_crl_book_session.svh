@@ -315,16 +315,24 @@
   // Orders of two sessions on random ticks of instrument 0, with orders of
   // instrument 1 between them on the session lists. The admin mass cancel
   // of instrument 0 removes them in tick order, which meets list neighbours
-  // in both directions; its records are held and then retire one per cycle.
+  // in both directions. Its records are held and then retire one per cycle.
   // A short session walk, held the same way, ends before its cancels retire.
+  //
+  // Y2 then Y1 make the next-link bypass only in a round where no random buy
+  // rests at MidTick - 2 between them, and a random pair makes it now and
+  // then. Every round reports whether it made the bypass, and the test fails
+  // when no round did.
   task automatic test_session_cancel_pairs(int unsigned rounds);
-    int unsigned next_before;
     int unsigned prev_before;
+    int unsigned made_rounds;
     session_setup();
-    next_before = next_hits;
     prev_before = prev_hits;
+    made_rounds = 0;
     for (int unsigned round = 0; round < rounds; round++) begin
-      // The sweep meets Y1 then Y2 (list order) and X2 then X1 (against it)
+      int unsigned next_before;
+      bit          made;
+
+      // Y1 (MidTick - 1) and Y2 (MidTick - 2) meet against list order
       release_message(new_order(0, ListSession, SideBuy, MidTick - 1, 1));
       release_message(new_order(0, ListSession, SideBuy, MidTick - 2, 1));
       release_message(new_order(1, ListSession, SideBuy, MidTick - 4, 1));
@@ -345,13 +353,21 @@
         end
       end
       wait_idle();
+
+      // Admin mass cancel
+      next_before = next_hits;
       retire_hold = 1'b1;
       release_message(mass_inst_msg(0, 0, 1'b1));
       repeat (60) step();
       retire_hold = 1'b0;
       wait_idle();
       check_session_lists("instrument mass cancel");
+      made = next_hits > next_before;
+      made_rounds += 32'(made);
+      if (made) $display("neighbour cancels, round %0d: next-link bypass made", round);
+      else $display("neighbour cancels, round %0d: next-link bypass not made", round);
 
+      // Short session walk
       for (int unsigned number = 0; number < 3; number++) begin
         release_message(new_order(0, ListSession, SideBuy, MidTick - 2, 1));
       end
@@ -362,6 +378,8 @@
       retire_hold = 1'b0;
       wait_idle();
       check_session_lists("short session walk");
+
+      // Clean up
       release_message(mass_msg(ListSession));
       release_message(mass_msg(ListOtherSession));
       wait_idle();
@@ -369,7 +387,13 @@
       sweep_clean(0);
       sweep_clean(1);
     end
-    expect_more("neighbour cancels: next bypass", next_before, next_hits);
+
+    $display("neighbour cancels: next-link bypass made in %0d of %0d rounds", made_rounds,
+             rounds);
+    if (made_rounds == 0) begin
+      $error("neighbour cancels: no round made the next-link bypass");
+      errors++;
+    end
     expect_more("neighbour cancels: prev bypass", prev_before, prev_hits);
     $display("session bypass hits: %s", show_hits());
   endtask
