@@ -376,6 +376,21 @@ heartbeat that passes checks 1, 3 and 4 is accepted and counts here, so the
 stamp can be that of a heartbeat received after the port's last sequenced
 frame. A session that is already disabled gets nothing.
 
+Ingress places such a message in its port's queue only in a cycle in which
+the queue of every gateway port has room, because it reads the session's
+port from the session table after the message is issued. The sessions of a
+failed or idle port are taken in the order of the port's cancel-on-disconnect
+list (section 8.1), one every 6 cycles, and a session that is already
+disabled takes its turn as well. When every queue has room, the session at
+position n of the list, counted from 0, is placed at most 24 + 6n cycles
+after the idle bound runs out. While any gateway queue is full the walk
+waits, and it goes on within 24 + 6n cycles of the first cycle in which
+every queue has room again. A full queue gains room when it releases a
+message, which needs every watermark above the message's timestamp (section
+6.2), so the wait depends on ``RegSkew``, on the timestamps queued on the
+other ports and on the MaxInFlight limit. Session definitions retired
+during the walk are applied first and add their own cycles.
+
 6.2 Sequencing
 --------------
 
