@@ -290,6 +290,108 @@ function automatic void link_check_round(string round, int first, int mass[$], i
   end
 endfunction
 
+// Walk placement limits in cycles, and the time source's step in ns
+localparam int unsigned LinkWalkFirst = 24;
+localparam int unsigned LinkWalkStep = 6;
+localparam int unsigned LinkCycleNs = 2;
+
+// Every disconnect that an idle lapse of the port makes, against the time
+// the walk may take. An idle port's disconnect is raised to its watermark,
+// time_i minus RegSkew, so its stamp plus the skew is when it was placed. A
+// walk held by a full queue counts from the release that freed it, whose
+// time is at most the stamp of the gateway message journaled before the
+// disconnect plus the skew.
+function automatic void link_check_walk_time(string round, int first, int port, int order[$],
+                                             int bound, int skew);
+  for (int i = first; i < scoreboard.journal_log.size(); i++) begin
+    crl_seq_flags_t        flags;
+    tb_jrn_msg_t           message;
+    int                    session;
+    int                    position [$];
+    bit                    received;
+    logic           [63:0] placed;
+    logic           [63:0] lapse;
+    logic           [63:0] freed;
+    logic           [63:0] start;
+    logic           [63:0] limit;
+    message = scoreboard.journal_log[i];
+    flags   = message.frame.header.flags;
+    if (message.frame.header.session_seq != 0 || int'(flags.port) != port ||
+        !(message.frame.header.msg_type inside {MsgMassCancel, MsgSessionDown}))
+      continue;
+    session  = int'(message.frame.header.session);
+    position = order.find_first_index(x) with (x == session);
+    if (position.size() == 0) begin
+      tb_error($sformatf("%s: session %0d is not in port %0d's list", round, session, port));
+      continue;
+    end
+
+    // A bound inside the skew window leaves the stamp at the port's last
+    // frame, which does not show when the disconnect was placed
+    if (!flags.late) begin
+      if (bound > skew)
+        tb_error($sformatf(
+                 "%s: disconnect gseq %0d was not raised, so the time it was placed is unknown",
+                 round,
+                 message.gseq
+                 ));
+      else
+        $display(
+            "probe_link: %s disconnect of session %0d not timed, because a bound of %0d ns inside a skew window of %0d ns leaves its stamp unraised",
+            round,
+            session,
+            bound,
+            skew
+        );
+      continue;
+    end
+    placed = message.frame.timestamp + 64'(skew);
+
+    // Lapse from the port's last receipt before the disconnect
+    received = 1'b0;
+    lapse    = '0;
+    foreach (scoreboard.port_log[port][j]) begin
+      if (scoreboard.port_log[port][j].time_ns >= placed) break;
+      lapse    = scoreboard.port_log[port][j].time_ns + 64'(bound);
+      received = 1'b1;
+    end
+    if (!received) begin
+      tb_error($sformatf(
+               "%s: nothing received on port %0d before gseq %0d", round, port, message.gseq));
+      continue;
+    end
+
+    // Latest release that can have freed a full queue
+    freed = '0;
+    for (int j = i - 1; j >= first; j--) begin
+      crl_seq_flags_t earlier;
+      earlier = scoreboard.journal_log[j].frame.header.flags;
+      if (scoreboard.journal_log[j].frame.header.session_seq != 0 &&
+          int'(earlier.port) < int'(NumPorts)) begin
+        freed = scoreboard.journal_log[j].frame.timestamp + 64'(skew);
+        break;
+      end
+    end
+
+    start = (freed > lapse) ? freed : lapse;
+    limit = start + 64'((LinkWalkFirst + LinkWalkStep * position[0]) * LinkCycleNs);
+    $display(
+        "probe_link: %s disconnect of session %0d, list position %0d, placed %0d ns after the lapse and %0d ns after the walk could start, limit %0d ns",
+        round, session, position[0], longint'(placed) - longint'(lapse),
+        longint'(placed) - longint'(start), limit - start);
+    if (placed > limit)
+      tb_error($sformatf(
+               "%s: disconnect gseq %0d of session %0d placed at %0d ns, %0d ns after the walk could start, limit %0d ns",
+               round,
+               message.gseq,
+               session,
+               placed,
+               placed - start,
+               limit - start
+               ));
+  end
+endfunction
+
 // Session 14 on port 0 sends a frame every 1,500 cycles, so that port 0 is
 // never idle whatever the engine makes of heartbeats
 bit link_keepalive;
@@ -357,6 +459,9 @@ task automatic probe_link_idle_cod(crl_tb_env env);
   if (late) $display("probe_link: port 1's last frame was raised, its stamp is not compared");
   link_check_round("idle round 1", first, cancelled, '{7, 9}, '{0, 2, 8, 10, 11, 13, 14}, !late,
                    last_stamp);
+
+  // Session 12 was defined last, so it ends port 1's list
+  link_check_walk_time("idle round 1", first, 1, '{1, 3, 5, 7, 9, 12}, 8000, env.skew_ns);
   foreach (cancelled[i])
     if (link_resting(cancelled[i]) != 0)
       tb_error($sformatf("idle round 1: session %0d still rests orders", cancelled[i]));
@@ -397,6 +502,9 @@ task automatic probe_link_idle_cod(crl_tb_env env);
   if (late) $display("probe_link: port 1's last frame was raised, its stamp is not compared");
   link_check_round("idle round 2", first, '{1}, '{7}, '{0, 2, 3, 5, 8, 9, 10, 11, 12, 13, 14},
                    !late, last_stamp);
+
+  // Sessions 3, 5 and 9 stay in port 1's list while disabled
+  link_check_walk_time("idle round 2", first, 1, '{1, 3, 5, 7, 9}, 8000, env.skew_ns);
   if (link_resting(1) != 0) tb_error("idle round 2: session 1 still rests orders");
 
   env.write_reg("IDLE_BOUND", 32'd0);
@@ -434,6 +542,7 @@ task automatic probe_link_idle_heartbeat(crl_tb_env env);
   env.drain(100_000, "the silent port");
   link_check_round("silent port 1", first, '{1, 3, 5, 7, 9, 11}, nobody,
                    '{0, 2, 4, 6, 8, 10, 12, 13, 14}, 1'b0, '0);
+  link_check_walk_time("silent port 1", first, 1, '{1, 3, 5, 7, 9, 11}, bound, env.skew_ns);
   if (link_resting(0) != 1) tb_error("silent port 1: the order of session 0 is gone");
   if (link_resting(1) != 0) tb_error("silent port 1: the order of session 1 still rests");
   env.write_reg("IDLE_BOUND", 32'd0);
