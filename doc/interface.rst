@@ -386,10 +386,12 @@ position n of the list, counted from 0, is placed at most 24 + 6n cycles
 after the idle bound runs out. While any gateway queue is full the walk
 waits, and it goes on within 24 + 6n cycles of the first cycle in which
 every queue has room again. A full queue gains room when it releases a
-message, which needs every watermark above the message's timestamp (section
-6.2), so the wait depends on ``RegSkew``, on the timestamps queued on the
-other ports and on the MaxInFlight limit. Session definitions retired
-during the walk are applied first and add their own cycles.
+message under the rule of section 6.2, so the wait depends on ``RegSkew``,
+on the timestamps queued on the other ports and on the MaxInFlight limit.
+Because frames still enter a queue as soon as it has room, a disconnect can
+wait until that traffic ends while two or more ports keep their queues
+full. Session definitions retired during the walk are applied first and add
+their own cycles.
 
 6.2 Sequencing
 --------------
