@@ -39,6 +39,60 @@ foreach {title min_max} {setup max hold min} {
 }
 
 # ----------------------------------------------------------------------------
+# Register and port paths per corner
+# ----------------------------------------------------------------------------
+
+# Register paths run from a flop or macro to a flop data pin or macro input.
+# Port paths start at an input or end at an output and carry the port
+# budgets of the constraints. rst_ni is left out, because its recovery
+# checks have their own section.
+set register_starts [all_registers -clock_pins]
+set register_ends   [all_registers -data_pins]
+foreach pin [get_pins -quiet -of_objects [get_cells -quiet -filter "is_memory == 1" *] \
+               -filter "direction == input"] {
+  if { [regexp {/clk$|/[rw]clk$} [get_full_name $pin]] } {
+    lappend register_starts $pin
+  } else {
+    lappend register_ends $pin
+  }
+}
+set data_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] [get_ports rst_ni]]
+
+# Worst slack from and to the given pins, where an empty list is any pin
+proc crl_worst { corner from to } {
+  set worst 1e30
+  set limits {}
+  if { [llength $from] > 0 } {
+    lappend limits -from $from
+  }
+  if { [llength $to] > 0 } {
+    lappend limits -to $to
+  }
+  foreach path_end [find_timing_paths -corner $corner -path_delay max -group_path_count 1 \
+                      {*}$limits] {
+    set worst [expr { min($worst, [sta::time_sta_ui [$path_end slack]]) }]
+  }
+  return $worst
+}
+
+puts $report "== setup by path class"
+foreach corner $::env(CORNERS) {
+  set registers 1e30
+  if { [llength $register_starts] > 0 && [llength $register_ends] > 0 } {
+    set registers [crl_worst $corner $register_starts $register_ends]
+  }
+  set ports 1e30
+  if { [llength $data_inputs] > 0 } {
+    set ports [crl_worst $corner $data_inputs {}]
+  }
+  if { [llength [all_outputs]] > 0 } {
+    set ports [expr { min($ports, [crl_worst $corner {} [all_outputs]]) }]
+  }
+  puts $report [format "%-4s %-9s %10s" $corner registers [crl_slack $registers]]
+  puts $report [format "%-4s %-9s %10s" $corner ports [crl_slack $ports]]
+}
+
+# ----------------------------------------------------------------------------
 # Reset recovery and removal
 # ----------------------------------------------------------------------------
 

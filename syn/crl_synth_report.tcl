@@ -222,5 +222,113 @@ foreach unit [concat $units top] {
                   [get_full_name [get_property $path_end endpoint]]]
 }
 
+# ----------------------------------------------------------------------------
+# Register and port paths per unit
+# ----------------------------------------------------------------------------
+
+# A unit's register paths start at one of its flops or macros and end at
+# another. Its port paths cross its boundary, in or out, so a path from one
+# unit into another counts for both.
+foreach inst [$block getInsts] {
+  if { [$inst getId] >= $first_new_id } {
+    set added_unit([$inst getName]) [inst_unit $inst]
+  }
+}
+
+proc pin_unit { pin } {
+  global added_unit
+  set cell [cell_of $pin]
+  if { [info exists added_unit($cell)] } {
+    return $added_unit($cell)
+  }
+  return [unit_of $cell/]
+}
+
+foreach pin [all_registers -clock_pins] {
+  lappend starts([pin_unit $pin]) $pin
+  set clock_pin([get_full_name $pin]) 1
+}
+foreach pin $macro_inputs {
+  if { [regexp {/clk$|/[rw]clk$} [get_full_name $pin]] } {
+    lappend starts([pin_unit $pin]) $pin
+    set clock_pin([get_full_name $pin]) 1
+  }
+}
+
+# The worst path through a load pin whose net is driven from another unit,
+# or from a port, is the worst path that crosses there. Clock pins are left
+# out, because their slack is that of the paths their flop starts.
+foreach unit [concat $units top] {
+  set port_worst($unit) 1e30
+}
+foreach net [get_nets -quiet *] {
+  set source_unit ""
+  set loads {}
+  foreach pin [get_pins -quiet -of_objects $net] {
+    if { [get_property $pin direction] eq "output" } {
+      set source_unit [pin_unit $pin]
+    } else {
+      lappend loads $pin
+    }
+  }
+  foreach port [get_ports -quiet -of_objects $net] {
+    if { [get_property $port direction] eq "input" } {
+      set source_unit top
+    } else {
+      lappend loads $port
+    }
+  }
+  if { $source_unit eq "" } {
+    continue
+  }
+  foreach load $loads {
+    set load_unit [pin_unit $load]
+    if { $load_unit eq $source_unit || [info exists clock_pin([get_full_name $load])] } {
+      continue
+    }
+    set slack [get_property $load slack_max]
+    if { $slack eq "INF" || abs($slack) >= 1e29 } {
+      continue
+    }
+    foreach unit [list $source_unit $load_unit] {
+      set port_worst($unit) [expr { min($port_worst($unit), $slack) }]
+    }
+  }
+}
+
+proc slack_text { slack } {
+  if { abs($slack) >= 1e29 } {
+    return -
+  }
+  return [format "%.1f" $slack]
+}
+
+# The worst path into a unit's endpoints is often a register path already,
+# and only the other units need a search of their own
+section "register and port paths per unit"
+puts $report [format "%-14s %12s %12s" unit registers_ps ports_ps]
+foreach unit [concat $units top] {
+  set register_worst 1e30
+  if { [info exists ends($unit)] && [info exists starts($unit)] } {
+    set path_end [find_timing_paths -path_delay max -to $ends($unit) -group_path_count 1]
+    set start ""
+    if { $path_end ne "" } {
+      set start [get_property $path_end startpoint]
+    }
+    if { $start ne "" && [pin_unit $start] eq $unit
+         && [string first / [get_full_name $start]] >= 0 } {
+      set register_worst [get_property $path_end slack]
+    } else {
+      set path_end [find_timing_paths -path_delay max -from $starts($unit) -to $ends($unit) \
+                      -group_path_count 1]
+      if { $path_end ne "" } {
+        set register_worst [get_property $path_end slack]
+      }
+    }
+  }
+  puts $report [format "%-14s %12s %12s" $unit [slack_text $register_worst] \
+                  [slack_text $port_worst($unit)]]
+}
+
 section end
 close $report
