@@ -197,22 +197,29 @@ foreach {group starts ends} $groups {
 # ----------------------------------------------------------------------------
 
 # One path per endpoint, so that one wide register does not fill the list.
-# Every pin of each path goes to the paths file.
-section "worst paths"
-puts $report [format "%-5s %9s %5s  %s" rank slack_ps depth "start -> end"]
-set rank 0
-set worst_paths [find_timing_paths -path_delay max -group_path_count $path_count \
-                   -endpoint_path_count 1 -sort_by_slack]
-foreach path_end $worst_paths {
-  incr rank
-  puts $report [format "%-5d %9.1f %5d  %s -> %s" $rank [get_property $path_end slack] \
-                  [depth_of $path_end] [get_full_name [get_property $path_end startpoint]] \
-                  [get_full_name [get_property $path_end endpoint]]]
-}
+# Port paths at the 40 percent budget can fill the first list, so the
+# register paths get a list of their own. Every pin of each path goes to
+# the paths file.
+set path_lists [list \
+  "worst paths"          {} \
+  "worst register paths" [list -from $register_starts -to $register_ends]]
 
 sta::redirect_file_begin $::env(CRL_PATHS)
-report_checks -path_delay max -group_path_count $path_count -endpoint_path_count 1 \
-  -sort_by_slack -fields {input_pin net fanout capacitance slew} -digits 1
+foreach {title limits} $path_lists {
+  section $title
+  puts $report [format "%-5s %9s %5s  %s" rank slack_ps depth "start -> end"]
+  set rank 0
+  foreach path_end [find_timing_paths -path_delay max -group_path_count $path_count \
+                      -endpoint_path_count 1 -sort_by_slack {*}$limits] {
+    incr rank
+    puts $report [format "%-5d %9.1f %5d  %s -> %s" $rank [get_property $path_end slack] \
+                    [depth_of $path_end] [get_full_name [get_property $path_end startpoint]] \
+                    [get_full_name [get_property $path_end endpoint]]]
+  }
+  puts "== $title"
+  report_checks -path_delay max -group_path_count $path_count -endpoint_path_count 1 \
+    -sort_by_slack -fields {input_pin net fanout capacitance slew} -digits 1 {*}$limits
+}
 sta::redirect_file_end
 
 section "worst slack"
