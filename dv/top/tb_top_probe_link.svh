@@ -7,7 +7,8 @@ function automatic bit probe_link_test(string name);
   return name inside {"probe_link_throttle", "probe_link_idle_cod", "probe_link_idle_heartbeat",
                       "probe_link_port_return", "probe_link_relogon_walk", "probe_link_ring_lag",
                       "probe_link_skew_writes", "probe_link_mailbox_full",
-                      "probe_link_replay_sessions", "probe_link_port_burst"};
+                      "probe_link_replay_sessions", "probe_link_port_burst",
+                      "probe_link_cod_flood"};
 endfunction
 
 // ----------------------------------------------------------------------------
@@ -290,9 +291,14 @@ function automatic void link_check_round(string round, int first, int mass[$], i
   end
 endfunction
 
-// Walk placement limits in cycles, and the time source's step in ns
+// Walk placement limits in cycles, and the time source's step in ns. The
+// idle check visits one port per cycle, at least three in turn, so a walk
+// started by the idle bound has that many cycles more before its first
+// session.
 localparam int unsigned LinkWalkFirst = 24;
+localparam int unsigned LinkIdleFirst = 21 + ((NumPorts > 3) ? NumPorts : 3);
 localparam int unsigned LinkWalkStep = 6;
+localparam int unsigned LinkRoomReleases = 3;
 localparam int unsigned LinkCycleNs = 2;
 
 // Every disconnect that an idle lapse of the port makes, against the time
@@ -374,7 +380,7 @@ function automatic void link_check_walk_time(string round, int first, int port, 
     end
 
     start = (freed > lapse) ? freed : lapse;
-    limit = start + 64'((LinkWalkFirst + LinkWalkStep * position[0]) * LinkCycleNs);
+    limit = start + 64'((LinkIdleFirst + LinkWalkStep * position[0]) * LinkCycleNs);
     $display(
         "probe_link: %s disconnect of session %0d, list position %0d, placed %0d ns after the lapse and %0d ns after the walk could start, limit %0d ns",
         round, session, position[0], longint'(placed) - longint'(lapse),
@@ -1070,6 +1076,257 @@ task automatic probe_link_port_burst(crl_tb_env env);
 endtask
 
 // ----------------------------------------------------------------------------
+// Disconnects under a flood
+// ----------------------------------------------------------------------------
+
+// Placements and releases are read inside the engine, because no port shows
+// when a message enters or leaves a port queue, and the stamp of a requested
+// disconnect is not raised
+longint unsigned link_placed_cycle [int];
+longint unsigned link_release_cycle[NumPorts][$];
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    if (u_dut.u_engine.u_ingress.entry_valid && !u_dut.u_engine.u_ingress.entry.heartbeat &&
+        u_dut.u_engine.u_ingress.entry.frame.header.session_seq == 0 &&
+        u_dut.u_engine.u_ingress.entry.frame.header.msg_type inside {MsgMassCancel, MsgSessionDown})
+      link_placed_cycle[int'(u_dut.u_engine.u_ingress.entry.frame.header.session)] = cycle;
+    if (u_dut.u_engine.release_valid && u_dut.u_engine.release_ready) begin
+      crl_seq_flags_t flags;
+      flags = u_dut.u_engine.release_msg.frame.header.flags;
+      if (int'(flags.port) < int'(NumPorts) &&
+          u_dut.u_engine.release_msg.frame.header.session_seq != 0)
+        link_release_cycle[flags.port].push_back(cycle);
+    end
+  end
+end
+
+// Enabled sessions of a port that have no special setting
+function automatic void link_port_sessions(crl_tb_env env, int port, ref int sessions[$]);
+  sessions.delete();
+  for (int session = 0; session < env.session_count; session++)
+  if (env.links[session].port == port && env.session_table[session].enable &&
+        !(session inside {1, 4, 5, 6, 10, 13}))
+    sessions.push_back(session);
+endfunction
+
+// Resting orders on instrument 0 alone hold the engine to one message every
+// 16 cycles, so the flooded ports keep their queues full throughout
+function automatic void link_flood(crl_tb_env env, int ports[$], int frames);
+  foreach (ports[j]) begin
+    int sessions[$];
+    link_port_sessions(env, ports[j], sessions);
+    for (int i = 0; i < frames; i++) begin
+      if (ports[j] % 2 == 0)
+        env.submit(sessions[i%sessions.size()], env.limit(0, SideBuy, 2 + i % 3, 1), 0);
+      else env.submit(sessions[i%sessions.size()], env.limit(0, SideSell, 50 + i % 3, 1), 0);
+    end
+  end
+endfunction
+
+function automatic bit link_listed(int list[$], int session);
+  foreach (list[i]) if (list[i] == session) return 1'b1;
+  return 1'b0;
+endfunction
+
+function automatic void link_flood_held(int ports[$], string what);
+  foreach (ports[j])
+  if (port_queue[ports[j]].size() == 0)
+    tb_error($sformatf("%s: the flood of port %0d ended too early", what, ports[j]));
+endfunction
+
+// A walk of the port's list starts at the given cycle. The session at
+// position n is placed within first + 6n cycles of the start. When the
+// port's own queue is full, it may instead be placed within 30 cycles of the
+// port's third release after the previous placement, because up to two
+// frames the port had received go ahead of it.
+function automatic void link_check_flood(string what, longint unsigned start, int first, int port,
+                                         int order[$], int silent[$], bit full);
+  longint unsigned previous;
+  previous = start;
+  foreach (order[n]) begin
+    longint unsigned limit;
+    longint unsigned room;
+    int              after [$];
+    limit = start + first + LinkWalkStep * n;
+    if (link_listed(silent, order[n])) begin
+      if (link_placed_cycle.exists(order[n]))
+        tb_error($sformatf("%s: session %0d was disconnected again", what, order[n]));
+      continue;
+    end
+    if (!link_placed_cycle.exists(order[n])) begin
+      tb_error($sformatf("%s: no disconnect placed for session %0d", what, order[n]));
+      continue;
+    end
+
+    room = start;
+    if (full) begin
+      after = link_release_cycle[port].find_index(x) with (x >= previous);
+      if (after.size() < LinkRoomReleases)
+        tb_error(
+            $sformatf(
+            "%s: port %0d released %0d messages after cycle %0d", what, port, after.size(), previous
+            ));
+      else room = link_release_cycle[port][after[LinkRoomReleases-1]];
+      if (room + LinkWalkFirst + LinkWalkStep > limit) limit = room + LinkWalkFirst + LinkWalkStep;
+    end
+    $display(
+        "probe_link: %s disconnect of session %0d, list position %0d, placed %0d cycles after the start and %0d after room on port %0d, limit %0d",
+        what, order[n], n, link_placed_cycle[order[n]] - start,
+        longint'(link_placed_cycle[order[n]]) - longint'(room), port, limit - start);
+    if (link_placed_cycle[order[n]] > limit)
+      tb_error($sformatf(
+               "%s: disconnect of session %0d placed at cycle %0d, %0d cycles after the start, limit %0d",
+               what,
+               order[n],
+               link_placed_cycle[order[n]],
+               link_placed_cycle[order[n]] - start,
+               limit - start
+               ));
+    previous = link_placed_cycle[order[n]];
+  end
+endfunction
+
+task automatic link_wait_placed(int order[$], int silent[$], longint unsigned start, string what);
+  bit placed;
+  do begin
+    @(tick);
+    placed = 1'b1;
+    foreach (order[n])
+    if (!link_listed(silent, order[n]) && !link_placed_cycle.exists(order[n])) placed = 1'b0;
+  end while (!placed && !link_overdue(
+      start, 100_000, what
+  ));
+endtask
+
+// Ports 0 and 1 are flooded while a request disconnects session 10. Port 0
+// then holds frames stamped 10 us ahead while a request disconnects session
+// 1, and port 1 must keep trading. Last, the third port falls silent under a
+// flood of the others and its list is walked. With two ports that walk
+// meets one full queue only.
+task automatic probe_link_cod_flood(crl_tb_env env);
+  int                     flooded     [$];
+  int                     order       [$];
+  int                     silent      [$];
+  int                     sessions    [$];
+  int                     idle_port;
+  int                     bound;
+  int                     first;
+  int                     seen;
+  bit                     full;
+  longint unsigned        start;
+  longint unsigned        lapse_cycle;
+  logic            [63:0] lapse_ns;
+  logic            [63:0] stamp;
+
+  env.configure();
+  idle_port = (NumPorts > 2) ? 2 : 1;
+  bound     = 8000;
+
+  // Request under a flood of two ports
+  flooded   = '{0, 1};
+  link_flood(env, flooded, 200);
+  scoreboard.disconnect_expected[env.links[10].port] = 1'b1;
+  env.wait_cycles(600);
+  link_flood_held(flooded, "request");
+  link_placed_cycle.delete();
+  env.write_reg("COD_REQUEST", 32'd10);
+  start = cycle;
+  $display("probe_link: request for session 10 written at cycle %0d, gateway queues %0d and %0d",
+           start, port_queue[0].size(), port_queue[1].size());
+  link_wait_placed('{10}, silent, start, "the requested disconnect");
+  full = link_listed(flooded, env.links[10].port);
+  link_check_flood("request", start, LinkWalkFirst, env.links[10].port, '{10}, silent, full);
+  env.drain(300_000, "the first flood");
+  if (link_disconnects(0, 10, MsgMassCancel) != 1)
+    tb_error($sformatf(
+             "request: %0d mass cancels of session 10 journaled, expected 1",
+             link_disconnects(
+                 0, 10, MsgMassCancel
+             )
+             ));
+
+  // Request beside a queue held by future stamps
+  link_port_sessions(env, 0, sessions);
+  stamp = now_ns + 64'd10_000;
+  for (int i = 0; i < 16; i++)
+    env.submit_at(sessions[i%sessions.size()], env.limit(0, SideBuy, 2 + i % 3, 1), stamp);
+  env.wait_cycles(400);
+  link_flood_held('{0}, "held queue");
+  scoreboard.disconnect_expected[env.links[1].port] = 1'b1;
+  link_placed_cycle.delete();
+  env.write_reg("COD_REQUEST", 32'd1);
+  start = cycle;
+  link_wait_placed('{1}, silent, start, "the disconnect beside the held queue");
+  link_check_flood("held queue", start, LinkWalkFirst, env.links[1].port, '{1}, silent, 1'b0);
+  link_port_sessions(env, env.links[1].port, sessions);
+  first = scoreboard.journal_log.size();
+  for (int i = 0; i < 4; i++) env.submit(sessions[0], env.limit(0, SideSell, 60 + i, 1), 0);
+  do begin
+    @(tick);
+    seen = 0;
+    for (int i = first; i < scoreboard.journal_log.size(); i++)
+    if (int'(scoreboard.journal_log[i].frame.header.session) == sessions[0]) seen++;
+  end while (seen < 4 && !link_overdue(
+      start, 3000, "port 1's frames beside the held queue"
+  ));
+  $display(
+      "probe_link: port %0d's frames journaled %0d cycles after the request, queue 0 held for %0d more",
+      env.links[1].port, cycle - start, (longint'(stamp) - longint'(now_ns)) / LinkCycleNs);
+  if (now_ns >= stamp) tb_error("held queue: port 1's frames came only after port 0's stamps");
+  env.drain(300_000, "the held queue");
+
+  // Four more sessions join the idle port's list where it holds only two
+  if (NumPorts > 2) begin
+    for (int session = 19; session < 23; session++) begin
+      env.session_table[session].port = idle_port;
+      env.links[session].port         = idle_port;
+      link_define(env, session);
+    end
+  end
+
+  // The list is in definition order, which here is session order
+  for (int session = 0; session < env.session_count; session++)
+    if (env.links[session].port == idle_port) order.push_back(session);
+  foreach (order[n])
+    if (!env.session_table[order[n]].enable || order[n] inside {1, 10}) silent.push_back(order[n]);
+
+  // Idle walk under a flood of the other ports
+  if (NumPorts > 2) flooded = '{0, 1};
+  else flooded = '{0};
+  env.write_reg("IDLE_BOUND", 32'(bound));
+  env.wait_cycles(200);
+  scoreboard.disconnect_expected[idle_port] = 1'b1;
+  link_placed_cycle.delete();
+  link_flood(env, flooded, 150);
+  port_heartbeat_interval[idle_port] = 0;
+  lapse_cycle = 0;
+  start = cycle;
+  while (!link_overdue(
+      start, 100_000, "the idle walk"
+  )) begin
+    bit placed;
+    @(tick);
+    lapse_ns = scoreboard.port_log[idle_port][$].time_ns + 64'(bound);
+    if (lapse_cycle == 0 && now_ns >= lapse_ns) begin
+      lapse_cycle = cycle;
+      $display("probe_link: port %0d idle from cycle %0d, gateway queues %0d and %0d", idle_port,
+               cycle, port_queue[0].size(), port_queue[1].size());
+      link_flood_held(flooded, "idle walk");
+    end
+    placed = 1'b1;
+    foreach (order[n])
+    if (!link_listed(silent, order[n]) && !link_placed_cycle.exists(order[n])) placed = 1'b0;
+    if (placed) break;
+  end
+  link_check_flood("idle walk", lapse_cycle, LinkIdleFirst, idle_port, order, silent, 1'b0);
+  env.drain(300_000, "the second flood");
+  env.write_reg("IDLE_BOUND", 32'd0);
+  port_heartbeat_interval[idle_port] = env.heartbeat_interval;
+  link_check_counters(env);
+endtask
+
+// ----------------------------------------------------------------------------
 // Entry
 // ----------------------------------------------------------------------------
 
@@ -1105,6 +1362,7 @@ task automatic probe_link_run(crl_tb_env env, string name, int unsigned seed);
     "probe_link_mailbox_full":    probe_link_mailbox_full(env);
     "probe_link_replay_sessions": probe_link_replay_sessions(env);
     "probe_link_port_burst":      probe_link_port_burst(env);
+    "probe_link_cod_flood":       probe_link_cod_flood(env);
     default:                      $fatal(1, "unknown test %s", name);
   endcase
   env.drain(200_000, "the end of the test");
