@@ -94,6 +94,7 @@ module crl_engine #(
   logic                cod_valid;
   logic                cod_ready;
   logic [SessionW-1:0] cod_session;
+  logic [   PortW-1:0] cod_port;
 
   // Control port
   logic       ctl_valid;
@@ -289,6 +290,7 @@ module crl_engine #(
     .cod_valid_i   (cod_valid),
     .cod_ready_o   (cod_ready),
     .cod_session_i (cod_session),
+    .cod_port_i    (cod_port),
     .port_idle_o   (port_idle),
     .retire_valid_i(retire_valid),
     .retire_stall_i(retire_stall),
@@ -678,6 +680,7 @@ module crl_engine #(
     .cod_valid_o        (cod_valid),
     .cod_ready_i        (cod_ready),
     .cod_session_o      (cod_session),
+    .cod_port_o         (cod_port),
     .retire_valid_i     (retire_fire),
     .retire_i           (retire),
     .write_ptr_i        (write_ptr),

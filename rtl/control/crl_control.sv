@@ -32,6 +32,7 @@ module crl_control #(
     output logic                         cod_valid_o,
     input  logic                         cod_ready_i,
     output logic [crl_pkg::SessionW-1:0] cod_session_o,
+    output logic [   crl_pkg::PortW-1:0] cod_port_o,
 
     // Retire stream
     input logic                 retire_valid_i,
@@ -115,7 +116,8 @@ module crl_control #(
       .request_session_i(request_session),
       .cod_valid_o      (cod_valid_o),
       .cod_ready_i      (cod_ready_i),
-      .cod_session_o    (cod_session_o)
+      .cod_session_o    (cod_session_o),
+      .cod_port_o       (cod_port_o)
   );
 
   // --------------------------------------------------------------------------

@@ -29,7 +29,8 @@ module crl_control_cod #(
 
     output logic                         cod_valid_o,
     input  logic                         cod_ready_i,
-    output logic [crl_pkg::SessionW-1:0] cod_session_o
+    output logic [crl_pkg::SessionW-1:0] cod_session_o,
+    output logic [   crl_pkg::PortW-1:0] cod_port_o
 );
 
   import crl_pkg::*;
@@ -59,7 +60,8 @@ module crl_control_cod #(
     StDefineRead,
     StDefineAppend,
     StWalkRead,
-    StWalkEmit
+    StWalkEmit,
+    StRequestRead
   } state_e;
 
   // --------------------------------------------------------------------------
@@ -208,8 +210,11 @@ module crl_control_cod #(
   port_t    walk_port_q;
   session_t walk_session_q;
   session_t emit_session_q;
+  port_t    emit_port_q;
   logic     output_free;
   logic     emit_load;
+  logic     define_hits_emit;
+  logic     define_hits_output;
 
   // Old position of the session being defined
   info_t    old_info;
@@ -255,6 +260,9 @@ module crl_control_cod #(
         StIdle: begin
           if (define_valid) begin
             info_read = 1'b1;
+          end else if (request_valid_i) begin
+            info_read  = 1'b1;
+            info_raddr = session_t'(request_session_i);
           end else if (walk_active_q) begin
             info_read  = 1'b1;
             info_raddr = walk_session_q;
@@ -284,7 +292,7 @@ module crl_control_cod #(
         end
 
         StWalkEmit: begin
-          emit_load = output_free & !request_valid_i;
+          emit_load = output_free & !define_hits_emit;
         end
 
         default: begin
@@ -302,6 +310,7 @@ module crl_control_cod #(
       walk_port_q    <= '0;
       walk_session_q <= '0;
       emit_session_q <= '0;
+      emit_port_q    <= '0;
       head_q         <= '0;
       tail_q         <= '0;
       filled_q       <= '0;
@@ -315,6 +324,9 @@ module crl_control_cod #(
         StIdle: begin
           if (define_valid) begin
             state_q <= StDefineRead;
+          end else if (request_valid_i) begin
+            emit_session_q <= session_t'(request_session_i);
+            state_q        <= StRequestRead;
           end else if (walk_active_q) begin
             state_q <= StWalkRead;
           end else if (pending_any) begin
@@ -358,6 +370,7 @@ module crl_control_cod #(
         StWalkRead: begin
           walk_session_q <= next_rdata;
           emit_session_q <= walk_session_q;
+          emit_port_q    <= walk_port_q;
           if (walk_is_last) begin
             walk_active_q <= 1'b0;
           end
@@ -365,9 +378,16 @@ module crl_control_cod #(
         end
 
         StWalkEmit: begin
-          if (emit_load) begin
+          if (emit_load || define_hits_emit) begin
             state_q <= StIdle;
           end
+        end
+
+        // A session that no list holds is disabled by its definition and
+        // has nothing to disconnect
+        StRequestRead: begin
+          emit_port_q <= info_rdata.port;
+          state_q     <= (info_rdata.linked && !define_hits_emit) ? StWalkEmit : StIdle;
         end
 
         default: state_q <= StIdle;
@@ -384,25 +404,37 @@ module crl_control_cod #(
   logic     cod_valid_q;
   session_t cod_session_q;
 
-  assign output_free     = !cod_valid_q | cod_ready_i;
-  assign request_ready_o = output_free & !walking_init_q;
+  port_t    cod_port_q;
+
+  // A request is read from the info table for its port, so it is taken only
+  // when no definition is waiting, as the walk is.
+  assign request_ready_o    = !walking_init_q & (state_q == StIdle) & !define_valid;
+  assign output_free        = !cod_valid_q | cod_ready_i;
+
+  // A retired definition of an offered session drops the offer, which would
+  // otherwise disconnect the new logon
+  assign define_hits_emit   = define_push & (define_in.session == emit_session_q);
+  assign define_hits_output = define_push & (define_in.session == cod_session_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cod_valid_q   <= 1'b0;
       cod_session_q <= '0;
+      cod_port_q    <= '0;
     end else if (output_free) begin
-      cod_valid_q <= request_valid_i | emit_load;
-      if (request_valid_i) begin
-        cod_session_q <= session_t'(request_session_i);
-      end else if (emit_load) begin
+      cod_valid_q <= emit_load;
+      if (emit_load) begin
         cod_session_q <= emit_session_q;
+        cod_port_q    <= emit_port_q;
       end
+    end else if (define_hits_output) begin
+      cod_valid_q <= 1'b0;
     end
   end
 
   assign cod_valid_o   = cod_valid_q;
   assign cod_session_o = SessionW'(cod_session_q);
+  assign cod_port_o    = PortW'(cod_port_q);
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -414,8 +446,10 @@ module crl_control_cod #(
 
   a_cod_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cod_valid_o && !cod_ready_i |=> cod_valid_o && $stable(
+      cod_valid_o && !cod_ready_i && !define_hits_output |=> cod_valid_o && $stable(
       cod_session_o
+  ) && $stable(
+      cod_port_o
   ));
 
   a_walk_in_list :

@@ -35,6 +35,7 @@ module crl_ingress #(
     input  logic                         cod_valid_i,
     output logic                         cod_ready_o,
     input  logic [crl_pkg::SessionW-1:0] cod_session_i,
+    input  logic [   crl_pkg::PortW-1:0] cod_port_i,
     output logic [     Cfg.NumPorts-1:0] port_idle_o,
 
     // Retire stream, observed only. An unconnected stall input reads as low,
@@ -64,12 +65,13 @@ module crl_ingress #(
   // Frame assembly
   // --------------------------------------------------------------------------
 
-  logic                           open;
-  logic       [NumPorts-1:0]      pending_valid;
-  logic       [NumPorts-1:0]      pending_pop;
-  crl_frame_t [NumPorts-1:0]      pending_frame;
-  logic       [NumPorts-1:0][7:0] pending_reason;
-  logic       [NumPorts-1:0]      received;
+  logic                               open;
+  logic           [NumPorts-1:0]      pending_valid;
+  logic           [NumPorts-1:0]      pending_pop;
+  crl_frame_t     [NumPorts-1:0]      pending_frame;
+  logic           [NumPorts-1:0][7:0] pending_reason;
+  pending_count_t [NumPorts-1:0]      pending_count;
+  logic           [NumPorts-1:0]      received;
 
   assign open = ready_i & init_done_o & ~settings_i.replay_mode;
 
@@ -88,6 +90,7 @@ module crl_ingress #(
         .pending_pop_i   (pending_pop[port]),
         .pending_frame_o (pending_frame[port]),
         .pending_reason_o(pending_reason[port]),
+        .pending_count_o (pending_count[port]),
         .received_o      (received[port])
     );
   end
@@ -188,39 +191,44 @@ module crl_ingress #(
       .count_o    (retire_count)
   );
 
-  logic                cod_pending_q;
-  logic [SessionW-1:0] cod_session_q;
-  logic                cod_take;
+  logic                   cod_pending_q;
+  logic                   cod_fresh_q;
+  logic [   SessionW-1:0] cod_session_q;
+  logic [      PortW-1:0] cod_port_q;
+  logic [PendingBits-1:0] cod_ahead_q;
+  logic [PendingBits-1:0] cod_ahead;
+  logic                   cod_accept;
+  logic                   cod_take;
+  logic                   define_hits_offer;
+  logic                   define_hits_pending;
 
   assign cod_ready_o = ~cod_pending_q & init_done_o;
+  assign cod_accept = cod_valid_i & cod_ready_o;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cod_pending_q <= 1'b0;
-      cod_session_q <= '0;
-    end else if (cod_valid_i && cod_ready_o) begin
-      cod_pending_q <= 1'b1;
-      cod_session_q <= cod_session_i;
-    end else if (cod_take) begin
-      cod_pending_q <= 1'b0;
-    end
-  end
+  // A definition of the session retired while its disconnect waits drops
+  // the disconnect, which would otherwise be sequenced after the new logon.
+  assign define_hits_offer = retire_push & retire_is_define &
+                             SessionW'(retire_define.session) == cod_session_i;
+  assign define_hits_pending = retire_push & retire_is_define &
+                               SessionW'(retire_define.session) == cod_session_q;
 
   // --------------------------------------------------------------------------
   // Issue
   // --------------------------------------------------------------------------
 
-  // An operation is issued only when its outputs have room: the port queue
-  // for its port, or every port queue for a cancel-on-disconnect, whose port
-  // is known only from the table, and the reject queue.
+  // An operation is issued only when its outputs have room: the queue of
+  // its port, which for a disconnect comes with the offer, and for a frame
+  // the reject queue as well.
   logic                                          issue_slot;
   logic     [    NumPorts-1:0][     OutBits-1:0] out_count;
-  logic     [    NumPorts-1:0][InFlightBits-1:0] frames_in_flight_q;
-  logic                                          cod_in_flight_q;
+  logic     [    NumPorts-1:0][InFlightBits-1:0] ops_in_flight_q;
   logic     [InFlightBits-1:0]                   rejects_in_flight_q;
   logic     [  RejectBits-1:0]                   reject_count;
   logic                                          reject_room;
   logic     [    NumPorts-1:0]                   port_room;
+  logic     [    NumPorts-1:0]                   port_spare;
+  logic     [    NumPorts-1:0]                   cod_hold;
+  logic                                          cod_room;
   logic     [    NumPorts-1:0]                   eligible;
   logic     [    NumPorts-1:0]                   eligible_q;
   logic     [    NumPorts-1:0]                   grant;
@@ -235,16 +243,30 @@ module crl_ingress #(
 
   assign reject_room = 32'(reject_count) + 32'(rejects_in_flight_q) < RejectDepth;
 
+  // While a disconnect waits, its port takes a frame only if room for the
+  // disconnect is left, so a queue never loses the room that a release gave it.
   for (genvar port = 0; port < NumPorts; port++) begin : gen_room
-    assign port_room[port] = 32'(out_count[port]) + 32'(frames_in_flight_q[port]) < OutDepth;
-    assign eligible[port]  = pending_valid[port] & port_room[port] & ~cod_in_flight_q & reject_room;
+    assign port_room[port] = 32'(out_count[port]) + 32'(ops_in_flight_q[port]) < OutDepth;
+    assign port_spare[port] = 32'(out_count[port]) + 32'(ops_in_flight_q[port]) + 1 < OutDepth;
+    assign cod_hold[port]   = cod_pending_q & (32'(cod_port_q) == port) & (cod_ahead_q == '0) &
+                              ~port_spare[port];
+    assign eligible[port] = pending_valid[port] & port_room[port] & ~cod_hold[port] & reject_room;
+  end
+
+  always_comb begin
+    cod_room = 1'b0;
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      if (32'(cod_port_q) == port) cod_room = port_room[port];
+    end
   end
 
   // The port is picked in the cycle before the issue slot and its frame is
   // registered, which keeps the room sums, the arbiter and the frame mux off
   // the path to the session table. Nothing is issued in that cycle, and until
   // the slot a port can only gain room, so the picked port is still eligible.
-  // The arbiter sees the same requests in both cycles and grants the same port.
+  // The one exception is a disconnect accepted in the pick cycle for the
+  // picked port, which the slot then skips (cod_fresh_q). The arbiter sees
+  // the same requests in both cycles and grants the same port.
   logic       [NumPorts-1:0] arbiter_request;
   logic       [PortBits-1:0] pick_index_q;
   crl_frame_t                pick_frame_q;
@@ -278,8 +300,11 @@ module crl_ingress #(
   );
 
   assign retire_pop = issue_slot & retire_op_valid;
-  assign cod_take = issue_slot & ~retire_op_valid & cod_pending_q & ~cod_in_flight_q & (&port_room);
-  assign frame_take = issue_slot & ~retire_op_valid & ~cod_take & (eligible_q != '0);
+  assign cod_take = issue_slot & ~retire_op_valid & cod_pending_q & (cod_ahead_q == '0) &
+                    cod_room & ~define_hits_pending;
+  assign frame_take = issue_slot & ~retire_op_valid & ~cod_take & (eligible_q != '0) &
+                      ~(cod_fresh_q & cod_pending_q & (cod_ahead_q == '0) &
+                        PortW'(pick_index_q) == cod_port_q);
   assign op_valid = retire_pop | cod_take | frame_take;
   assign pending_pop = frame_take ? grant : '0;
 
@@ -289,6 +314,7 @@ module crl_ingress #(
       op = retire_op_out;
     end else if (cod_take) begin
       op.kind    = OpCod;
+      op.port    = cod_port_q;
       op.session = cod_session_q;
     end else begin
       op.kind    = OpFrame;
@@ -301,21 +327,53 @@ module crl_ingress #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      frames_in_flight_q  <= '0;
-      cod_in_flight_q     <= 1'b0;
+      ops_in_flight_q     <= '0;
       rejects_in_flight_q <= '0;
     end else begin
       for (int unsigned port = 0; port < NumPorts; port++) begin
-        frames_in_flight_q[port] <= frames_in_flight_q[port]
+        ops_in_flight_q[port] <= ops_in_flight_q[port]
             + InFlightBits'(frame_take && 32'(grant_index) == port)
-            - InFlightBits'(done_valid && done_kind == OpFrame && 32'(done_port) == port);
+            + InFlightBits'(cod_take && 32'(cod_port_q) == port)
+            - InFlightBits'(done_valid && (done_kind == OpFrame || done_kind == OpCod) &&
+                            32'(done_port) == port);
       end
       rejects_in_flight_q <= rejects_in_flight_q + InFlightBits'(frame_take)
                              - InFlightBits'(done_valid && done_kind == OpFrame);
-      if (cod_take) begin
-        cod_in_flight_q <= 1'b1;
-      end else if (done_valid && done_kind == OpCod) begin
-        cod_in_flight_q <= 1'b0;
+    end
+  end
+
+  // Frames that the port had received when the disconnect arrived go ahead
+  // of it. A frame popped in the same cycle is already on its way.
+  always_comb begin
+    cod_ahead = '0;
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      if (32'(cod_port_i) == port) begin
+        cod_ahead = pending_count[port] - PendingBits'(pending_pop[port]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cod_pending_q <= 1'b0;
+      cod_fresh_q   <= 1'b0;
+      cod_session_q <= '0;
+      cod_port_q    <= '0;
+      cod_ahead_q   <= '0;
+    end else begin
+      cod_fresh_q <= cod_accept;
+      if (cod_accept) begin
+        cod_pending_q <= ~define_hits_offer;
+        cod_session_q <= cod_session_i;
+        cod_port_q    <= cod_port_i;
+        cod_ahead_q   <= cod_ahead;
+      end else begin
+        if (cod_take || define_hits_pending) begin
+          cod_pending_q <= 1'b0;
+        end
+        if (frame_take && cod_ahead_q != '0 && PortW'(grant_index) == cod_port_q) begin
+          cod_ahead_q <= cod_ahead_q - 1'b1;
+        end
       end
     end
   end
@@ -531,6 +589,20 @@ module crl_ingress #(
 
   a_pick_is_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni) frame_take |-> grant_index == pick_index_q);
+
+  // A waiting disconnect never loses the room it has on its port
+  a_cod_keeps_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cod_pending_q && cod_ahead_q == '0 && cod_room && !cod_take && !define_hits_pending
+      |=> cod_room);
+
+  // The frames counted ahead of a disconnect are still waiting for it
+  a_cod_ahead_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cod_pending_q |-> 32'(cod_ahead_q) <= 32'(pending_count[cod_port_q]));
+
+  a_cod_port_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cod_pending_q |-> 32'(cod_port_q) < NumPorts);
 
   a_reject_valid_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -19,16 +19,18 @@ module crl_ingress_frame #(
     output axis_rsp_t rx_rsp_o,
 
     // Pending frame towards the session stage
-    output logic                      pending_valid_o,
-    input  logic                      pending_pop_i,
-    output crl_pkg::crl_frame_t       pending_frame_o,
-    output logic                [7:0] pending_reason_o,
-    output logic                      received_o
+    output logic                                  pending_valid_o,
+    input  logic                                  pending_pop_i,
+    output crl_pkg::crl_frame_t                   pending_frame_o,
+    output logic                            [7:0] pending_reason_o,
+    output crl_ingress_pkg::pending_count_t       pending_count_o,
+    output logic                                  received_o
 );
 
   import crl_pkg::*;
+  import crl_ingress_pkg::PendingDepth;
+  import crl_ingress_pkg::PendingBits;
 
-  localparam int unsigned PendingDepth = 2;
   localparam int unsigned LastBeat = BeatsPerFrame - 1;
 
   typedef struct packed {
@@ -66,16 +68,16 @@ module crl_ingress_frame #(
   // Assembly
   // --------------------------------------------------------------------------
 
-  logic       [                       1:0]       beat_q;
-  logic                                          discard_q;
-  logic       [              LastBeat-1:0][63:0] beats_q;
-  logic                                          pending_ready;
-  logic                                          beat_taken;
-  logic                                          push;
-  crl_frame_t                                    frame;
-  pending_t                                      pending_in;
-  pending_t                                      pending_out;
-  logic       [$clog2(PendingDepth+1)-1:0]       pending_count;
+  logic       [            1:0]       beat_q;
+  logic                               discard_q;
+  logic       [   LastBeat-1:0][63:0] beats_q;
+  logic                               pending_ready;
+  logic                               beat_taken;
+  logic                               push;
+  crl_frame_t                         frame;
+  pending_t                           pending_in;
+  pending_t                           pending_out;
+  logic       [PendingBits-1:0]       pending_count;
 
   assign rx_rsp_o.tready = open_i & pending_ready;
   assign beat_taken      = rx_req_i.tvalid & rx_rsp_o.tready;
@@ -158,6 +160,7 @@ module crl_ingress_frame #(
   );
 
   assign pending_frame_o  = pending_out.frame;
+  assign pending_count_o  = pending_count;
   assign pending_reason_o = pending_out.reason;
 
   // --------------------------------------------------------------------------

@@ -26,6 +26,11 @@ package crl_ingress_pkg;
     crl_body_session_t   define;
   } op_t;
 
+  // Frames assembled per port and waiting for the session stage
+  localparam int unsigned PendingDepth = 2;
+  localparam int unsigned PendingBits = $clog2(PendingDepth + 1);
+  typedef logic [PendingBits-1:0] pending_count_t;
+
   localparam int unsigned PeriodW = 54;
   localparam int unsigned TokenW = 16;
 

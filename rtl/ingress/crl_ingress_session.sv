@@ -345,18 +345,16 @@ module crl_ingress_session #(
   logic                 inject;
   logic                 report;
   session_row_t         new_row;
-  logic                 bound_port_ok;
   crl_frame_t           cancel_frame;
   crl_body_mass_t       cancel_body;
 
-  assign op_4          = op_q[4];
-  assign frame_4       = op_4.frame;
-  assign heartbeat_4   = frame_4.header.msg_type == MsgHeartbeat;
-  assign down_4        = frame_4.header.msg_type == MsgSessionDown;
-  assign time_back     = back_hi_lt_q | back_hi_eq_q & back_lo_lt_q;
-  assign time_ahead    = ahead_hi_gt_q | ahead_hi_eq_q & ahead_lo_gt_q;
-  assign throttled     = (row_q4.rate != '0) & (row_q4.tokens == '0);
-  assign bound_port_ok = 32'(row_q4.port) < NumPorts;
+  assign op_4        = op_q[4];
+  assign frame_4     = op_4.frame;
+  assign heartbeat_4 = frame_4.header.msg_type == MsgHeartbeat;
+  assign down_4      = frame_4.header.msg_type == MsgSessionDown;
+  assign time_back   = back_hi_lt_q | back_hi_eq_q & back_lo_lt_q;
+  assign time_ahead  = ahead_hi_gt_q | ahead_hi_eq_q & ahead_lo_gt_q;
+  assign throttled   = (row_q4.rate != '0) & (row_q4.tokens == '0);
 
   always_comb begin
     reason    = RsnNone;
@@ -395,9 +393,13 @@ module crl_ingress_session #(
           if (row_q4.rate != '0) new_row.tokens = row_q4.tokens - 1'b1;
         end
       end
+      // The queue room was reserved on the offered port. A session that a
+      // definition has moved since the offer keeps its row and gets nothing.
       OpCod: begin
-        new_row.enable = 1'b0;
-        inject         = row_q4.enable & bound_port_ok;
+        if (row_q4.port == op_4.port) begin
+          new_row.enable = 1'b0;
+          inject         = row_q4.enable;
+        end
       end
       OpDefine: begin
         new_row          = '0;
@@ -476,7 +478,7 @@ module crl_ingress_session #(
 
   always_ff @(posedge clk_i) begin
     new_row_q    <= new_row;
-    entry_port_o <= (op_4.kind == OpCod) ? row_q4.port : op_4.port;
+    entry_port_o <= op_4.port;
     if (inject) begin
       entry_o.heartbeat <= 1'b0;
       entry_o.frame     <= cancel_frame;

@@ -75,6 +75,7 @@ module tb_crl_control;
   logic                         cod_valid;
   logic                         cod_ready;
   logic          [SessionW-1:0] cod_session;
+  logic          [   PortW-1:0] cod_port;
   logic                         retire_valid;
   crl_retire_t                  retire;
   logic          [        31:0] write_ptr;
@@ -108,6 +109,7 @@ module tb_crl_control;
       .cod_valid_o        (cod_valid),
       .cod_ready_i        (cod_ready),
       .cod_session_o      (cod_session),
+      .cod_port_o         (cod_port),
       .retire_valid_i     (retire_valid),
       .retire_i           (retire),
       .write_ptr_i        (write_ptr),
@@ -236,6 +238,7 @@ module tb_crl_control;
   // ----------------------------------------------------------------------------
 
   int unsigned cod_seen[$];
+  int unsigned cod_port_seen[$];
   crl_frame_t ctl_seen[$];
   logic [NumPorts-1:0] clear_seen = '0;
   int unsigned cod_ready_percent = 100;
@@ -249,7 +252,10 @@ module tb_crl_control;
   always @(negedge clk) begin
     #2;
     if (rst_n) begin
-      if (cod_valid && cod_ready) cod_seen.push_back(cod_session);
+      if (cod_valid && cod_ready) begin
+        cod_seen.push_back(cod_session);
+        cod_port_seen.push_back(cod_port);
+      end
       if (ctl_valid && ctl_ready) ctl_seen.push_back(ctl_frame);
       clear_seen |= port_fail_clear;
     end
@@ -894,8 +900,15 @@ module tb_crl_control;
       $error("%s walk of port %0d sent %p, expected %p", trigger, port, cod_seen, expected);
       errors++;
     end
+    foreach (cod_port_seen[index]) begin
+      if (cod_port_seen[index] != port) begin
+        $error("%s walk of port %0d offered port %0d", trigger, port, cod_port_seen[index]);
+        errors++;
+      end
+    end
     walked_sessions += cod_seen.size();
     cod_seen.delete();
+    cod_port_seen.delete();
   endtask
 
   task automatic test_cod_walk();
@@ -909,6 +922,7 @@ module tb_crl_control;
       end
       wait_cod_quiet();
       cod_seen.delete();
+      cod_port_seen.delete();
 
       // A failing port and an idle port
       for (int port = 0; port < NumPorts; port++) begin
@@ -931,27 +945,43 @@ module tb_crl_control;
       errors++;
     end
 
-    // A direct request
+    // Direct requests for a bound session, which carries its port, and for
+    // an unbound one, which is dropped
+    define(17, 2 % NumPorts, 1'b1, 1'b1);
+    define(18, 0, 1'b0, 1'b1);
+    wait_cod_quiet();
+    cod_seen.delete();
+    cod_port_seen.delete();
     apb_write(reg_address("COD_REQUEST"), 32'd17);
     wait_cod_quiet();
-    if (cod_seen.size() != 1 || cod_seen[0] != 17) begin
-      $error("direct request sent %p", cod_seen);
+    apb_write(reg_address("COD_REQUEST"), 32'd18);
+    wait_cod_quiet();
+    if (cod_seen.size() != 1 || cod_seen[0] != 17 || cod_port_seen[0] != 2 % NumPorts) begin
+      $error("direct requests sent sessions %p on ports %p, expected session 17 on port %0d",
+             cod_seen, cod_port_seen, 2 % NumPorts);
       errors++;
     end
     cod_seen.delete();
+    cod_port_seen.delete();
   endtask
 
   // Definitions arriving during a stalled walk. Every session left on the port
-  // must be sent; a session that moved away and back can be sent twice.
+  // must be sent; a session that moved away and back can be sent twice. A
+  // session defined again while its offer waits is dropped, so a redefined
+  // session may be missing.
   task automatic test_cod_concurrent();
     int unsigned remaining[$];
+    bit          redefined[int unsigned];
     for (int session = 0; session < NumSessions; session++) define(session, 0, 1'b0, 1'b0);
     for (int session = 0; session < 16; session++) define(session, 0, 1'b1, 1'b1);
     cod_ready_percent = 5;
     port_failed[0] = 1'b1;
     @(negedge clk);
     for (int index = 0; index < 8; index++) begin
-      define($urandom_range(0, 15), $urandom_range(0, 1), 1'b1, 1'b1);
+      int unsigned session;
+      session = $urandom_range(0, 15);
+      redefined[session] = 1'b1;
+      define(session, $urandom_range(0, 1), 1'b1, 1'b1);
       repeat ($urandom_range(5, 40)) @(negedge clk);
     end
     cod_ready_percent = 100;
@@ -967,12 +997,13 @@ module tb_crl_control;
     foreach (remaining[index]) begin
       int where[$];
       where = cod_seen.find_first_index(item) with (item == remaining[index]);
-      if (where.size() == 0) begin
+      if (where.size() == 0 && !redefined.exists(remaining[index])) begin
         $error("concurrent walk missed session %0d", remaining[index]);
         errors++;
       end
     end
     cod_seen.delete();
+    cod_port_seen.delete();
   endtask
 
   // ----------------------------------------------------------------------------

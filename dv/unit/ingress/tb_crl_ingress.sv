@@ -61,6 +61,7 @@ module tb_crl_ingress #(
   logic                            cod_valid;
   logic                            cod_ready;
   logic             [SessionW-1:0] cod_session;
+  logic             [   PortW-1:0] cod_port;
   logic             [NumPorts-1:0] port_idle;
   logic                            retire_valid;
   crl_retire_t                     retire;
@@ -88,6 +89,7 @@ module tb_crl_ingress #(
       .cod_valid_i   (cod_valid),
       .cod_ready_o   (cod_ready),
       .cod_session_i (cod_session),
+      .cod_port_i    (cod_port),
       .port_idle_o   (port_idle),
       .retire_valid_i(retire_valid),
       .retire_stall_i(1'b0),
@@ -654,6 +656,7 @@ module tb_crl_ingress #(
     @(negedge clk);
     cod_valid   = 1'b1;
     cod_session = SessionW'(session);
+    cod_port    = PortW'(state.port);
     do @(posedge clk); while (!cod_ready);
     @(negedge clk);
     cod_valid = 1'b0;
@@ -1190,6 +1193,7 @@ module tb_crl_ingress #(
     retire_valid             = 1'b0;
     cod_valid                = 1'b0;
     cod_session              = '0;
+    cod_port                 = '0;
     valid_percent            = 80;
     sink_percent             = 70;
     entries_out              = 0;
