@@ -65,7 +65,9 @@ the missing beats of a short frame read as zero for the report. ``tkeep``
 of a received beat is not checked.
 
 A port's ``tready`` is low while ``rst_ni`` is low, during the
-initialization walk, while the port's queue is full and in replay mode.
+initialization walk, while the port's queue is full, while the port's queue
+keeps its last place for a waiting disconnect (section 6.1) and in replay
+mode.
 
 3.2 AXI4 Master
 ---------------
@@ -376,22 +378,42 @@ heartbeat that passes checks 1, 3 and 4 is accepted and counts here, so the
 stamp can be that of a heartbeat received after the port's last sequenced
 frame. A session that is already disabled gets nothing.
 
-Ingress places such a message in its port's queue only in a cycle in which
-the queue of every gateway port has room, because it reads the session's
-port from the session table after the message is issued. The sessions of a
-failed or idle port are taken in the order of the port's cancel-on-disconnect
-list (section 8.1), one every 6 cycles, and a session that is already
-disabled takes its turn as well. When every queue has room, the session at
-position n of the list, counted from 0, is placed at most 24 + 6n cycles
-after the idle bound runs out. While any gateway queue is full the walk
-waits, and it goes on within 24 + 6n cycles of the first cycle in which
-every queue has room again. A full queue gains room when it releases a
-message under the rule of section 6.2, so the wait depends on ``RegSkew``,
-on the timestamps queued on the other ports and on the MaxInFlight limit.
-Because frames still enter a queue as soon as it has room, a disconnect can
-wait until that traffic ends while two or more ports keep their queues
-full. Session definitions retired during the walk are applied first and add
-their own cycles.
+Control sends each disconnect to ingress with the session's port, which
+is the walked port or, for a ``RegCodRequest`` write, the port of the
+session's latest definition. A request for a session that no list holds
+is dropped, because its definition disabled it. The frames that the port
+has received when the message reaches ingress, at most two, go ahead of it,
+and the message is then placed when the queue has room. While it waits
+after those frames, ingress takes a frame or heartbeat from that port only
+if room for the message is left after it, so a full queue keeps the room
+that its next release gives it. The other ports are not held.
+
+The sessions of a failed or idle port are taken in the order of the port's
+cancel-on-disconnect list (section 8.1), at most 6 cycles apart, and a
+session that is already disabled takes its turn as well. A walk starts when
+the idle bound runs out, when the port is failed, or when a
+``RegCodRequest`` write completes. The session at position n of the list,
+counted from 0, is placed at most F + 6n cycles after the start while its
+port's queue has room. F is 24 for a request or a failed port. For an idle
+port F is 21 plus the greater of NumPorts and 3, because the idle check
+visits one port per cycle. When the queue is full, the session is placed at
+most 30 cycles after the queue's third release that follows the placement of
+the session before it (or the start, for n = 0), if that is later. A full
+queue gains room when it releases a message under the rule of section 6.2,
+so a walk of a port whose queue is full, or is filled by the walk's own
+messages, is paced by that port's releases. These depend on ``RegSkew``, on
+the timestamps queued on the other ports and on the MaxInFlight limit.
+Session definitions retired during the walk are applied first and add their
+own cycles.
+
+A definition of the session that retires while its disconnect waits drops
+the disconnect, so a session that logs on again is not cancelled after its
+new definition. A disconnect placed before the definition retires keeps its
+place, which can follow the definition in the sequence, because a
+definition retires some time after it is sequenced. If the session table
+holds another port for the session than the one sent with the disconnect,
+because a definition has moved the session since, the session is left as it
+is and gets no message.
 
 6.2 Sequencing
 --------------
