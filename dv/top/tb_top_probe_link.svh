@@ -1161,12 +1161,9 @@ function automatic void link_check_flood(string what, longint unsigned start, in
 
     room = start;
     if (full) begin
+      // A third release not seen yet comes after now, so it bounds nothing
       after = link_release_cycle[port].find_index(x) with (x >= previous);
-      if (after.size() < LinkRoomReleases)
-        tb_error(
-            $sformatf(
-            "%s: port %0d released %0d messages after cycle %0d", what, port, after.size(), previous
-            ));
+      if (after.size() < LinkRoomReleases) room = cycle;
       else room = link_release_cycle[port][after[LinkRoomReleases-1]];
       if (room + LinkWalkFirst + LinkWalkStep > limit) limit = room + LinkWalkFirst + LinkWalkStep;
     end
@@ -1201,15 +1198,17 @@ endtask
 
 // Ports 0 and 1 are flooded while a request disconnects session 10. Port 0
 // then holds frames stamped 10 us ahead while a request disconnects session
-// 1, and port 1 must keep trading. Last, the third port falls silent under a
+// 1, and port 1 must keep trading. The third port next falls silent under a
 // flood of the others and its list is walked. With two ports that walk
-// meets one full queue only.
+// meets one full queue only. Last, a port falls silent with its own queue
+// held by stamps 20 us ahead, and its walk waits for the port's releases.
 task automatic probe_link_cod_flood(crl_tb_env env);
   int                     flooded     [$];
   int                     order       [$];
   int                     silent      [$];
   int                     sessions    [$];
   int                     idle_port;
+  int                     held_port;
   int                     bound;
   int                     first;
   int                     seen;
@@ -1323,6 +1322,58 @@ task automatic probe_link_cod_flood(crl_tb_env env);
   env.drain(300_000, "the second flood");
   env.write_reg("IDLE_BOUND", 32'd0);
   port_heartbeat_interval[idle_port] = env.heartbeat_interval;
+
+  // Idle walk of a port whose queue holds frames stamped 20 us ahead, so
+  // that every disconnect waits for the port's own releases
+  held_port = (NumPorts > 2) ? 3 : 1;
+  if (NumPorts > 2) begin
+    for (int session = 23; session < 28; session++) begin
+      env.session_table[session].port = held_port;
+      env.links[session].port         = held_port;
+      link_define(env, session);
+    end
+  end
+  order.delete();
+  silent.delete();
+  for (int session = 0; session < env.session_count; session++)
+    if (env.links[session].port == held_port) order.push_back(session);
+  foreach (order[n]) begin
+    if (!env.session_table[order[n]].enable) silent.push_back(order[n]);
+    else if (link_disconnects(0, order[n], MsgMassCancel) != 0) link_define(env, order[n]);
+  end
+  link_port_sessions(env, held_port, sessions);
+  port_heartbeat_interval[held_port] = 0;
+  env.wait_cycles(100);
+  stamp = now_ns + 64'd20_000;
+  for (int i = 0; i < 11; i++)
+    env.submit_at(sessions[i%sessions.size()], env.limit(0, SideSell, 70 + i % 3, 1), stamp);
+  env.wait_cycles(300);
+  if (port_queue[held_port].size() != 0 || port_busy[held_port])
+    tb_error("held port: frames are still waiting on the wire");
+  scoreboard.disconnect_expected[held_port] = 1'b1;
+  link_placed_cycle.delete();
+  env.write_reg("IDLE_BOUND", 32'(bound));
+  lapse_cycle = 0;
+  start       = cycle;
+  while (!link_overdue(
+      start, 100_000, "the walk of the held port"
+  )) begin
+    bit placed;
+    @(tick);
+    lapse_ns = scoreboard.port_log[held_port][$].time_ns + 64'(bound);
+    if (lapse_cycle == 0 && now_ns >= lapse_ns) begin
+      lapse_cycle = cycle;
+      $display("probe_link: port %0d idle from cycle %0d with its queue held", held_port, cycle);
+    end
+    placed = 1'b1;
+    foreach (order[n])
+    if (!link_listed(silent, order[n]) && !link_placed_cycle.exists(order[n])) placed = 1'b0;
+    if (placed) break;
+  end
+  link_check_flood("held port walk", lapse_cycle, LinkIdleFirst, held_port, order, silent, 1'b1);
+  env.drain(300_000, "the held port");
+  env.write_reg("IDLE_BOUND", 32'd0);
+  port_heartbeat_interval[held_port] = env.heartbeat_interval;
   link_check_counters(env);
 endtask
 
