@@ -1245,8 +1245,10 @@ task automatic probe_link_cod_flood(crl_tb_env env);
              )
              ));
 
-  // Request beside a queue held by future stamps
+  // Request beside a queue held by future stamps. Session 0 sends none of
+  // them, because it is defined again below.
   link_port_sessions(env, 0, sessions);
+  sessions.delete(0);
   stamp = now_ns + 64'd10_000;
   for (int i = 0; i < 16; i++)
     env.submit_at(sessions[i%sessions.size()], env.limit(0, SideBuy, 2 + i % 3, 1), stamp);
@@ -1273,7 +1275,19 @@ task automatic probe_link_cod_flood(crl_tb_env env);
       "probe_link: port %0d's frames journaled %0d cycles after the request, queue 0 held for %0d more",
       env.links[1].port, cycle - start, (longint'(stamp) - longint'(now_ns)) / LinkCycleNs);
   if (now_ns >= stamp) tb_error("held queue: port 1's frames came only after port 0's stamps");
+
+  // A request for session 0 waits behind the held queue, and a definition
+  // of the session retired meanwhile must drop it
+  scoreboard.disconnect_expected[0] = 1'b1;
+  first = scoreboard.journal_log.size();
+  env.write_reg("COD_REQUEST", 32'd0);
+  link_define(env, 0);
+  if (now_ns >= stamp) tb_error("held queue: session 0 was defined only after port 0's stamps");
   env.drain(300_000, "the held queue");
+  if (link_placed_cycle.exists(0) || link_disconnects(first, 0, MsgMassCancel) != 0)
+    tb_error("held queue: the disconnect of session 0 was placed after its new definition");
+  env.submit(0, env.limit(0, SideBuy, 2, 1), 0);
+  env.drain(100_000, "a frame of session 0 after its new definition");
 
   // Four more sessions join the idle port's list where it holds only two
   if (NumPorts > 2) begin
