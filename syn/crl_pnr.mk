@@ -30,9 +30,9 @@ export NUM_CORES           ?= 2
 
 # Hold repair aims 40 ps above zero. It works on placement and global-route
 # parasitics, and the report unit still ended up to 22 ps short at its
-# regfile write-data pins after detailed routing. Repair never trades away
-# setup slack for hold, so in the other units the margin only adds delay
-# buffers on paths that are already short.
+# regfile write-data pins after detailed routing. Hold repair inserts no
+# buffer that would make setup fail, so in the other units the margin only
+# adds delay buffers on paths that are already short.
 export HOLD_SLACK_MARGIN    = 40
 
 # Reset recovery and removal are timed from clock tree synthesis on
