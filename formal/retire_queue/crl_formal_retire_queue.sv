@@ -37,6 +37,7 @@ module crl_formal_retire_queue #(
     input logic                                      reject_ready_i,
     input logic                                      cod_valid_i,
     input logic                   [crl_pkg::SessionW-1:0] cod_session_i,
+    input logic                   [   crl_pkg::PortW-1:0] cod_port_i,
     input crl_pkg::crl_retire_t                      retire_i,
 
     input logic parse_request_i,
@@ -160,6 +161,7 @@ module crl_formal_retire_queue #(
       .cod_valid_i   (cod_valid_i),
       .cod_ready_o   (),
       .cod_session_i (cod_session_i),
+      .cod_port_i    (cod_port_i),
       .port_idle_o   (),
       .retire_valid_i(out_valid_q),
       .retire_stall_i(out_valid_q & ~retire_ready_i),
