@@ -1021,3 +1021,91 @@ the one-in-flight builds. The table gives the faults found on the plan.
        the journal record
      - not changed
 
+
+9 Disconnect Placement
+======================
+
+A probe of the link showed that a disconnect needed room in the queue of
+every gateway port, so frames that kept two or more queues full could hold
+a ``RegCodRequest`` for as long as the traffic lasted (row V5). The first
+plan held every port's frames while a disconnect waited. A reviewer with
+the requirements, the plan and the RTL of ingress and control worked
+retire ops beside a waiting disconnect, walks of many sessions, queues held
+by the skew window and by MaxInFlight, reset in mid-walk, replay and the
+2-port, 1-in-flight and 32-port builds, and showed the faults N1 to N5.
+The built rule takes the fix of N1: control sends the session's port with
+each disconnect, and ingress holds only that port's frames, and only when
+taking one would leave no room for the disconnect.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 36 8 31 14 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - V5
+     - Ports 0 and 1 of the small build flood one instrument while a
+       ``RegCodRequest`` is written. The request was placed 5,124 cycles
+       after the write, and in a longer flood only after the traffic
+       ended.
+     - serious
+     - The disconnect carries its port and waits for room in that queue
+       alone (row N1).
+     - probe_link_cod_flood, probe_link_cod_flood_default (fail on the
+       earlier RTL, pass now)
+     - covered, passes
+   * - N1
+     - Holding every port while a disconnect waits: one port's frames
+       stamped 900 us ahead fill its queue, and a request for a session of
+       another port stops every port until they are released, so healthy
+       ports pass their idle bound and are disconnected.
+     - serious
+     - Control sends the walked port, or for a request the port of its
+       session table, with each disconnect. Ingress needs room on that port
+       only, lets the frames the port had already received go first, and
+       then takes a frame from that port only while room for the
+       disconnect is left. A session whose table row names another port
+       when the disconnect is issued gets no message.
+     - probe_link_cod_flood (held-queue part), ``a_cod_keeps_room``,
+       ``a_cod_ahead_pending``
+     - covered, passes. The port mismatch is not made by any test
+   * - N2
+     - Holding every port also held the heartbeats of the empty ports, on
+       which the release of the full queues depends, so with a skew window
+       of 10 us a disconnect waited about 10 us instead of about 500 ns.
+     - medium
+     - Fixed by N1. Only the disconnect's port is held.
+     - probe_link_cod_flood_default (request and idle-walk parts)
+     - covered, passes. The case with a 10 us window is not run
+   * - N3
+     - The plan bounded a walk's session n at 24 + 6n cycles, but every
+       mass cancel of a walk enters the walked port's own queue, so a walk
+       is paced by that port's releases and a long walk of a failed port
+       with a full queue takes far longer.
+     - medium
+     - Corella-ME Interface, section 6.1, bounds each session from the
+       later of the previous session's placement and room on the walked
+       port, and says that a walk is paced by that port's releases.
+     - probe_link_cod_flood (walk of a held port), probe_link_idle_cod
+     - covered, passes. A walk of 64 sessions with 100 orders each is not
+       run
+   * - N4
+     - A disconnect waiting in ingress or in control's offer register while
+       the host redefines the session on another port was applied after
+       the definition, and disabled the new logon.
+     - medium
+     - A retired definition of the waiting session drops the disconnect,
+       in ingress and in control's offer register.
+     - probe_link_cod_flood (definition part), control_cod_walk
+     - covered, passes. A disconnect already placed before the definition
+       retires is still sequenced after it, as section 6.1 states
+   * - N5
+     - A held port lowers ``tready``, which the stream rules did not list.
+     - minor
+     - Corella-ME Interface, section 3.1, lists the condition.
+     - document only
+     - fixed in the interface
