@@ -484,9 +484,12 @@ List                   Content
                        and sweeps to the window edge, pool churn and admin requests
                        at their limits, at the small build and partly at the default
                        build
-``probe_link.list``    black-box probes of token buckets, the idle bound, failed ports,
+``probe_link.list``    probes of token buckets, the idle bound, failed ports,
                        disconnect walks, a lagging ring, skew writes, the full
-                       mailbox, session state after replay and bursts on every port
+                       mailbox, session state after replay and bursts on every port,
+                       black-box except for the times at which a disconnect enters
+                       ingress and a message leaves the sequencer, which the
+                       disconnect placement checks read inside the engine
 ``scoreboard.list``    the disconnect stamp check with an idle bound below the skew
                        window at the small build, and a failed port at the default
                        build

@@ -103,8 +103,8 @@ module tb_top;
 
   // Release probe
   // The latency target counts from the sequencer release, which no port
-  // shows, so this probe reads it from inside the engine. Nothing else in
-  // the testbench looks inside.
+  // shows, so this probe reads it from inside the engine. The link probe's
+  // placement times are the only other signals read inside.
   always @(posedge clk) begin
     if (u_dut.u_engine.release_valid && u_dut.u_engine.release_ready) release_cycle = cycle;
   end
