@@ -17,7 +17,7 @@ localparam int          ExecBinaryInst = 5;
 function automatic bit exec_test(string name);
   return name inside {"top_exec_fill_edges", "top_exec_iceberg_refill", "top_exec_stp_decrement",
                       "top_exec_stp_sweep", "top_exec_prescan", "top_exec_uncross_volume",
-                      "top_exec_sweep_slots", "top_exec_level_carry"};
+                      "top_exec_sweep_slots", "top_exec_level_carry", "top_exec_level_writes"};
 endfunction
 
 // ----------------------------------------------------------------------------
@@ -215,8 +215,39 @@ task automatic exec_fill_case(crl_tb_env env, string what, int instrument, bit s
   exec_clear(env, instrument);
 endtask
 
+// A bid moved onto the head's tick re-enters with the head's quantity plus
+// delta steps
+task automatic exec_modify_case(crl_tb_env env, int instrument, int unsigned total,
+                                int unsigned step, int delta);
+  int unsigned quantity;
+  longint      head;
+  longint      moved;
+  string       name;
+  quantity = total;
+  if (delta > 0) quantity += step;
+  if (delta < 0) quantity -= step;
+  name = $sformatf("modify of %0d onto a head of %0d", quantity, total);
+  exec_place(env, 0, exec_order(env, instrument, SideBuy, 15, 10 * step), moved);
+  exec_place(env, 1, exec_order(env, instrument, SideSell, 20, total), head);
+  env.submit(0, make_modify(0, 0, instrument, 32'(moved), env.price_at(instrument, 20), quantity));
+  env.drain();
+  if (delta < 0) begin
+    env.expect_model_order(name, head, step, 0);
+    exec_expect_gone(env, name, moved);
+  end else begin
+    exec_expect_gone(env, name, head);
+    if (delta == 0) exec_expect_gone(env, name, moved);
+    else env.expect_model_order(name, moved, step, 0);
+  end
+  exec_clear(env, instrument);
+endtask
+
 task automatic exec_fill_edges(crl_tb_env env);
   exec_widen(env, ExecWideInst);
+  for (int delta = -1; delta <= 1; delta++) begin
+    exec_modify_case(env, 3, 12, 1, delta);
+    exec_modify_case(env, ExecWideInst, exec_lots(65_534), ExecWideLot, delta);
+  end
   for (int delta = -1; delta <= 1; delta++) begin
     for (int side = SideBuy; side <= SideSell; side++) begin
       string label;
@@ -677,16 +708,21 @@ endtask
 // Asks of 30 at tick 20, an iceberg of 50 showing 10 and 15 behind it at
 // 21, and 20 at 22. An own-group order of 25 (session 3) sits behind the
 // iceberg (place 1), at the head of tick 22 (place 2) or behind the 20 at
-// tick 22 (place 3), or nowhere (place 0).
-task automatic exec_pre_scan_book(crl_tb_env env, int instrument, int place);
+// tick 22 (place 3), or nowhere (place 0). Bids mirror them from tick 22
+// down to 20.
+task automatic exec_pre_scan_book(crl_tb_env env, int instrument, bit side, int place);
+  int     near;
+  int     sign;
   longint id;
-  exec_place(env, 1, exec_order(env, instrument, SideSell, 20, 30), id);
-  exec_place(env, 7, exec_iceberg(env, instrument, SideSell, 21, 50, 10), id);
-  if (place == 1) exec_place(env, 3, exec_order(env, instrument, SideSell, 21, 25), id);
-  exec_place(env, 8, exec_order(env, instrument, SideSell, 21, 15), id);
-  if (place == 2) exec_place(env, 3, exec_order(env, instrument, SideSell, 22, 25), id);
-  exec_place(env, 9, exec_order(env, instrument, SideSell, 22, 20), id);
-  if (place == 3) exec_place(env, 3, exec_order(env, instrument, SideSell, 22, 25), id);
+  sign = (side == SideSell) ? 1 : -1;
+  near = (side == SideSell) ? 20 : 22;
+  exec_place(env, 1, exec_order(env, instrument, side, near, 30), id);
+  exec_place(env, 7, exec_iceberg(env, instrument, side, near + sign, 50, 10), id);
+  if (place == 1) exec_place(env, 3, exec_order(env, instrument, side, near + sign, 25), id);
+  exec_place(env, 8, exec_order(env, instrument, side, near + sign, 15), id);
+  if (place == 2) exec_place(env, 3, exec_order(env, instrument, side, near + 2 * sign, 25), id);
+  exec_place(env, 9, exec_order(env, instrument, side, near + 2 * sign, 20), id);
+  if (place == 3) exec_place(env, 3, exec_order(env, instrument, side, near + 2 * sign, 25), id);
 endtask
 
 // What the count reaches by the rules of the specification
@@ -703,19 +739,19 @@ endfunction
 
 // One needed quantity over the count, then exactly the count. A minimum of
 // zero makes it an FOK of the needed quantity, otherwise an IOC of 150.
-task automatic exec_pre_scan_pair(crl_tb_env env, string what, int instrument, int place,
-                                  int session, crl_stp_e mode, int unsigned minimum_step);
+task automatic exec_pre_scan_pair(crl_tb_env env, string what, int instrument, bit side,
+                                  int place, int session, crl_stp_e mode, bit minimum);
   int          gseq;
+  int          far;
   int unsigned available;
-  bit          minimum;
-  minimum   = (minimum_step != 0);
+  far       = (side == SideSell) ? 22 : 20;
   available = exec_available(mode, place);
-  exec_pre_scan_book(env, instrument, place);
-  exec_send(env, session, exec_pre_scan(env, instrument, SideBuy, 22, minimum ? 150 : available + 1,
+  exec_pre_scan_book(env, instrument, side, place);
+  exec_send(env, session, exec_pre_scan(env, instrument, !side, far, minimum ? 150 : available + 1,
                                         minimum ? available + 1 : 0, mode), gseq);
   exec_expect_short(env, {what, ", one over"}, gseq, minimum ? RsnMinQtyUnmet : RsnFokUnfilled,
                     available);
-  exec_send(env, session, exec_pre_scan(env, instrument, SideBuy, 22, minimum ? 150 : available,
+  exec_send(env, session, exec_pre_scan(env, instrument, !side, far, minimum ? 150 : available,
                                         minimum ? available : 0, mode), gseq);
   if (!minimum) begin
     exec_expect_whole(env, {what, ", exact"}, gseq, available);
@@ -738,19 +774,40 @@ task automatic exec_prescan(crl_tb_env env);
   exec_widen(env, ExecWideInst);
   modes = '{StpNone, StpCancelResting, StpCancelAggressor, StpCancelBoth, StpDecrement};
 
-  // FOK without and with an own-group order in the way
-  exec_pre_scan_pair(env, "FOK without a group", Inst, 0, 0, StpNone, 0);
-  for (int place = 0; place <= 3; place++)
-    foreach (modes[m])
-      exec_pre_scan_pair(env, $sformatf("FOK, %s, own order at place %0d", modes[m].name(), place),
-                         Inst, place, 2, modes[m], 0);
+  // FOK and minimum quantity without and with an own-group order in the way
+  for (int minimum = 0; minimum <= 1; minimum++) begin
+    string kind;
+    kind = minimum ? "minimum" : "FOK";
+    exec_pre_scan_pair(env, {kind, " without a group"}, Inst, SideSell, 0, 0, StpNone, minimum);
+    for (int place = 0; place <= 3; place++)
+      foreach (modes[m])
+        exec_pre_scan_pair(env, $sformatf("%s, %s, own order at place %0d", kind, modes[m].name(),
+                                          place), Inst, SideSell, place, 2, modes[m], minimum);
+  end
 
-  // Minimum quantity
-  exec_pre_scan_pair(env, "minimum without a group", Inst, 0, 0, StpNone, 1);
-  for (int place = 1; place <= 2; place++)
-    foreach (modes[m])
-      exec_pre_scan_pair(env, $sformatf("minimum, %s, own order at place %0d", modes[m].name(),
-                                        place), Inst, place, 2, modes[m], 1);
+  // Sell FOK against the bids
+  for (int place = 1; place <= 3; place += 2)
+    for (int m = 1; m <= 2; m++)
+      exec_pre_scan_pair(env, $sformatf("sell FOK, %s, own order at place %0d", modes[m].name(),
+                                        place), Inst, SideBuy, place, 2, modes[m], 0);
+
+  // Wide count that skips an own order of 0xFFFE0001, which would take it
+  // past 2^32
+  for (int short_lots = 0; short_lots <= 1; short_lots++) begin
+    string name;
+    name = short_lots ? "wide FOK past an own order, one lot over" : "wide FOK past an own order";
+    exec_place(env, 1, exec_order(env, ExecWideInst, SideSell, 20, exec_lots(20_000)), id);
+    exec_place(env, 3, exec_order(env, ExecWideInst, SideSell, 21, exec_lots(65_535)), id);
+    exec_place(env, 7, exec_iceberg(env, ExecWideInst, SideSell, 21, exec_lots(30_000),
+                                    exec_lots(7_000)), id);
+    exec_place(env, 8, exec_order(env, ExecWideInst, SideSell, 22, exec_lots(15_535 - short_lots)),
+               id);
+    exec_send(env, 2, exec_pre_scan(env, ExecWideInst, SideBuy, 22, exec_lots(65_535), 0,
+                                    StpCancelResting), gseq);
+    if (short_lots) exec_expect_short(env, name, gseq, RsnFokUnfilled, exec_lots(65_534));
+    else exec_expect_whole(env, name, gseq, exec_lots(65_535));
+    exec_clear(env, ExecWideInst);
+  end
 
   // Wide book of 0xFFFE0001 over three levels with iceberg reserve, and one
   // lot short of it
@@ -1151,6 +1208,115 @@ task automatic exec_level_carry(crl_tb_env env);
 endtask
 
 // ----------------------------------------------------------------------------
+// Level totals written by fills, refills, self-trade and uncross
+// ----------------------------------------------------------------------------
+
+// Reads the totals back through the pre-scan by level: an FOK of session 12
+// one lot over what rests up to the tick, whose last step must count it,
+// then an FOK of exactly that
+task automatic exec_probe(crl_tb_env env, string what, int instrument, bit side, int tick,
+                          longint available);
+  int          gseq;
+  int unsigned lot;
+  lot = env.lot(instrument);
+  exec_send(env, 12, exec_pre_scan(env, instrument, !side, tick, 32'(available) + lot, 0, StpNone),
+            gseq);
+  exec_expect_short(env, {what, ", probe one over"}, gseq, RsnFokUnfilled, available);
+  exec_send(env, 12, exec_pre_scan(env, instrument, !side, tick, 32'(available), 0, StpNone), gseq);
+  exec_expect_whole(env, {what, ", probe"}, gseq, available);
+  exec_clear(env, instrument);
+endtask
+
+task automatic exec_level_writes(crl_tb_env env);
+  localparam int Inst = 4;
+  crl_stp_e modes[3];
+  int       gseq;
+  longint   id;
+  exec_widen(env, ExecWideInst);
+  modes = '{StpCancelResting, StpCancelBoth, StpCancelAggressor};
+
+  // Partial fill, and a fill that refills an iceberg
+  exec_place(env, 1, exec_order(env, Inst, SideSell, 20, 30), id);
+  exec_place(env, 7, exec_order(env, Inst, SideSell, 21, 10), id);
+  exec_send(env, 0, exec_order(env, Inst, SideBuy, 20, 7, TifIoc), gseq);
+  exec_probe(env, "after a partial fill", Inst, SideSell, 21, 33);
+  exec_place(env, 1, exec_iceberg(env, Inst, SideSell, 20, 30, 10), id);
+  exec_place(env, 7, exec_order(env, Inst, SideSell, 20, 5), id);
+  exec_place(env, 8, exec_order(env, Inst, SideSell, 21, 10), id);
+  exec_send(env, 0, exec_order(env, Inst, SideBuy, 20, 10, TifIoc), gseq);
+  exec_probe(env, "after a refill", Inst, SideSell, 21, 35);
+
+  // Decrement into the hidden part, and of the whole iceberg
+  for (int quantity = 15; quantity <= 30; quantity += 15) begin
+    string name;
+    name = $sformatf("after a decrement of %0d", quantity);
+    exec_place(env, 3, exec_iceberg(env, Inst, SideSell, 20, 30, 10), id);
+    exec_place(env, 1, exec_order(env, Inst, SideSell, 20, 5), id);
+    exec_place(env, 7, exec_order(env, Inst, SideSell, 21, 10), id);
+    exec_send(env, 2, exec_order(env, Inst, SideBuy, 20, quantity, TifIoc, StpDecrement), gseq);
+    exec_probe(env, name, Inst, SideSell, 21, 45 - quantity);
+  end
+
+  // Own iceberg met in the middle of a sweep
+  foreach (modes[m]) begin
+    string name;
+    name = $sformatf("after %s in a sweep", modes[m].name());
+    exec_place(env, 1, exec_order(env, Inst, SideSell, 20, 5), id);
+    exec_place(env, 3, exec_iceberg(env, Inst, SideSell, 20, 30, 10), id);
+    exec_place(env, 7, exec_order(env, Inst, SideSell, 20, 6), id);
+    exec_place(env, 8, exec_order(env, Inst, SideSell, 21, 10), id);
+    exec_send(env, 2, exec_order(env, Inst, SideBuy, 21, 8, TifIoc, modes[m]), gseq);
+    case (modes[m])
+      StpCancelResting: exec_probe(env, name, Inst, SideSell, 21, 13);
+      StpCancelBoth:    exec_probe(env, name, Inst, SideSell, 21, 16);
+      default:          exec_probe(env, name, Inst, SideSell, 21, 46);
+    endcase
+  end
+
+  // What an uncross leaves: an iceberg of 30 showing 10 keeps 25 after 5
+  exec_call(env, Inst);
+  exec_place(env, 1, exec_order(env, Inst, SideSell, 20, 10), id);
+  exec_place(env, 7, exec_iceberg(env, Inst, SideSell, 20, 30, 10), id);
+  exec_place(env, 0, exec_order(env, Inst, SideBuy, 22, 15), id);
+  env.admin(make_state(Inst, StateContinuous));
+  env.drain();
+  exec_probe(env, "after an uncross", Inst, SideSell, 20, 25);
+
+  // Wide levels taken below 0xFFFF0000 by a decrement into the hidden part,
+  // and from above 2^32 by a cancel-resting and by a decrement of a whole
+  // order
+  exec_place(env, 3, exec_iceberg(env, ExecWideInst, SideSell, 20, exec_lots(65_535),
+                                  exec_lots(32_768)), id);
+  exec_place(env, 1, exec_order(env, ExecWideInst, SideSell, 20, exec_lots(1)), id);
+  exec_send(env, 2, exec_order(env, ExecWideInst, SideBuy, 20, exec_lots(2), TifIoc, StpDecrement),
+            gseq);
+  exec_probe(env, "wide, after a decrement", ExecWideInst, SideSell, 20, exec_lots(65_534));
+  exec_place(env, 3, exec_iceberg(env, ExecWideInst, SideSell, 20, exec_lots(65_535),
+                                  exec_lots(32_768)), id);
+  exec_place(env, 1, exec_order(env, ExecWideInst, SideSell, 20, exec_lots(65_535)), id);
+  exec_send(env, 2, exec_order(env, ExecWideInst, SideBuy, 20, exec_lots(1), TifIoc,
+                               StpCancelResting), gseq);
+  exec_probe(env, "wide, from above 2^32 after a cancel-resting", ExecWideInst, SideSell, 20,
+             exec_lots(65_534));
+  exec_place(env, 3, exec_order(env, ExecWideInst, SideSell, 20, exec_lots(65_535)), id);
+  exec_place(env, 1, exec_order(env, ExecWideInst, SideSell, 20, exec_lots(65_534)), id);
+  exec_send(env, 2, exec_order(env, ExecWideInst, SideBuy, 20, exec_lots(65_535), TifIoc,
+                               StpDecrement), gseq);
+  exec_probe(env, "wide, from above 2^32 after a decrement", ExecWideInst, SideSell, 20,
+             exec_lots(65_534));
+
+  // Bids of 0x1_FFFC_0002 left at 0xFFFD0002 by an uncross
+  exec_call(env, ExecWideInst);
+  exec_place(env, 1, exec_order(env, ExecWideInst, SideBuy, 22, exec_lots(65_535)), id);
+  exec_place(env, 7, exec_order(env, ExecWideInst, SideBuy, 22, exec_lots(65_535)), id);
+  exec_place(env, 0, exec_order(env, ExecWideInst, SideSell, 20, exec_lots(65_535)), id);
+  exec_place(env, 8, exec_order(env, ExecWideInst, SideSell, 20, exec_lots(1)), id);
+  env.admin(make_state(ExecWideInst, StateContinuous));
+  env.drain();
+  exec_probe(env, "wide, after an uncross", ExecWideInst, SideBuy, 22, exec_lots(65_534));
+endtask
+
+// ----------------------------------------------------------------------------
 // Main
 // ----------------------------------------------------------------------------
 
@@ -1184,6 +1350,7 @@ task automatic exec_run(crl_tb_env env, string name, int unsigned seed);
     "top_exec_uncross_volume": exec_uncross_volume(env);
     "top_exec_sweep_slots":    exec_sweep_slots(env);
     "top_exec_level_carry":    exec_level_carry(env);
+    "top_exec_level_writes":   exec_level_writes(env);
     default:                   $fatal(1, "unknown test %s", name);
   endcase
   env.drain(200_000, "the end of the test");
