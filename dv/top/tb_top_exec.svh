@@ -6,18 +6,19 @@
 // A wide instrument takes lots of 65,535 units and up to 65,535 lots, so
 // the largest order is 0xFFFE0001. One lot more or less then changes the
 // low 16 bits whole, and 32,769 lots cross bit 31.
-localparam int unsigned ExecWideLot = 65_535;
-localparam int unsigned ExecWideMax = 65_535;
-localparam int          ExecWideInst = 6;
+localparam int unsigned ExecWideLot    = 65_535;
+localparam int unsigned ExecWideMax    = 65_535;
+localparam int          ExecWideInst   = 6;
 
 // A lot of 32,768 makes level totals of exactly 2^32
-localparam int unsigned ExecBinaryLot = 32_768;
+localparam int unsigned ExecBinaryLot  = 32_768;
 localparam int          ExecBinaryInst = 5;
 
 function automatic bit exec_test(string name);
   return name inside {"top_exec_fill_edges", "top_exec_iceberg_refill", "top_exec_stp_decrement",
                       "top_exec_stp_sweep", "top_exec_prescan", "top_exec_uncross_volume",
-                      "top_exec_sweep_slots", "top_exec_level_carry", "top_exec_level_writes"};
+                      "top_exec_sweep_slots", "top_exec_level_carry", "top_exec_level_writes",
+                      "top_exec_random_edges"};
 endfunction
 
 // ----------------------------------------------------------------------------
@@ -516,8 +517,8 @@ endtask
 
 // Asks of 10 at tick 19 (session 1), then at tick 20 an iceberg of 30
 // showing 10 (session 7), an own-group order of 12 (session 3) and 5
-// (session 8), and 20 at tick 21 (session 9). Bids mirror them around
-// tick 25.
+// (session 8), and 20 at tick 21 (session 9). Bids mirror them from
+// tick 31 down.
 typedef struct {
   longint low;
   longint iceberg;
@@ -1317,6 +1318,163 @@ task automatic exec_level_writes(crl_tb_env env);
 endtask
 
 // ----------------------------------------------------------------------------
+// Random books met at their edges
+// ----------------------------------------------------------------------------
+
+// Lot counts around bit 31 and the top of the range, or small ones on the
+// instrument with a lot of 1
+function automatic int unsigned exec_random_lots(crl_tb_env env, int instrument);
+  int unsigned picks[$];
+  if (env.lot(instrument) == 1) return int'(env.rng.range(1, 40));
+  if (env.rng.chance(30)) return int'(env.rng.range(1, 65_535));
+  picks = '{1, 2, 3, 32_767, 32_768, 32_769, 65_533, 65_534, 65_535};
+  return picks[env.rng.below(picks.size())];
+endfunction
+
+// Quantities at which a first-pass fill, an order's leaves or a level end
+// on the resting side, counted in priority order from the model's book
+function automatic void exec_edges(crl_tb_env env, int instrument, bit side, ref longint edges[$]);
+  longint earlier;
+  edges.delete();
+  earlier = 0;
+  for (int step = 0; step < int'(env.cfg.NumTicks); step++) begin
+    int     slots[$];
+    int     tick;
+    longint visible;
+    longint leaves;
+    tick = (side == SideSell) ? step : int'(env.cfg.NumTicks) - 1 - step;
+    scoreboard.model.level_orders(instrument, side, tick, slots);
+    visible = 0;
+    leaves  = 0;
+    foreach (slots[i]) begin
+      visible += scoreboard.model.orders[slots[i]].visible;
+      leaves += scoreboard.model.leaves(slots[i]);
+      edges.push_back(earlier + visible);
+      edges.push_back(earlier + leaves);
+    end
+    earlier += leaves;
+  end
+endfunction
+
+// Each round builds a book of up to four levels with icebergs and
+// own-group orders, then sends an aggressor or leaves call with a contra
+// order whose quantity is one of the book's edges, one lot less or one
+// lot more
+task automatic exec_random_edges(crl_tb_env env, int rounds);
+  int       instruments[3] = '{3, ExecBinaryInst, ExecWideInst};
+  int       makers     [4] = '{1, 7, 8, 9};
+  crl_stp_e modes      [5] = '{StpNone, StpCancelResting, StpCancelAggressor, StpCancelBoth,
+                               StpDecrement};
+  exec_widen(env, ExecWideInst);
+  exec_widen(env, ExecBinaryInst, ExecBinaryLot);
+  for (int round = 0; round < rounds; round++) begin
+    int          instrument;
+    int unsigned lot;
+    longint      largest;
+    bit          side;
+    bit          auction;
+    int          sign;
+    int          near;
+    int          levels;
+    int          session;
+    longint      edges[$];
+    longint      target;
+    crl_stp_e    mode;
+    crl_frame_t  frame;
+    instrument = instruments[env.rng.below(3)];
+    lot        = env.lot(instrument);
+    largest    = longint'(lot) * env.inst_table[instrument].max_lots;
+    side       = env.rng.chance(50);
+    auction    = env.rng.chance(15);
+    sign       = (side == SideSell) ? 1 : -1;
+    near       = (side == SideSell) ? 18 : 26;
+    levels     = env.rng.range(1, 4);
+    if (auction) exec_call(env, instrument);
+
+    // Book
+    for (int level = 0; level < levels; level++) begin
+      int tick;
+      tick = near + sign * (2 * level + int'(env.rng.below(2)));
+      for (int i = env.rng.range(1, 3); i > 0; i--) begin
+        int          owner;
+        int unsigned lots;
+        owner = env.rng.chance(25) ? (env.rng.chance(50) ? 2 : 3) : makers[env.rng.below(4)];
+        lots  = exec_random_lots(env, instrument);
+        if (lots > 1 && env.rng.chance(35))
+          frame = exec_iceberg(env, instrument, side, tick, lots * lot,
+                               int'(env.rng.range(1, int'(lots) - 1)) * lot);
+        else frame = exec_order(env, instrument, side, tick, lots * lot);
+        env.submit(owner, frame);
+      end
+    end
+    env.drain();
+
+    // Quantity at an edge
+    exec_edges(env, instrument, side, edges);
+    target = edges[env.rng.below(edges.size())] + longint'(lot) * env.rng.range(-1, 1);
+    if (target < lot) target = lot;
+    if (target > largest) target = largest;
+
+    // Aggressor, or contra order and uncross
+    session = env.rng.chance(50) ? 2 : (env.rng.chance(50) ? 0 : 12);
+    mode    = env.rng.chance(40) ? StpDecrement : modes[env.rng.below(5)];
+    if (session != 2) mode = StpNone;
+    if (auction) begin
+      env.submit(0, exec_order(env, instrument, !side, near + 12 * sign, 32'(target)));
+      env.admin(make_state(instrument, StateContinuous));
+    end else begin
+      int limit_tick;
+      limit_tick = env.rng.chance(20) ? near : near + 8 * sign;
+      case (env.rng.below(4))
+        0: frame = exec_order(env, instrument, !side, limit_tick, 32'(target), TifIoc, mode);
+        1: frame = exec_order(env, instrument, !side, limit_tick, 32'(target), TifDay, mode);
+        2: frame = exec_pre_scan(env, instrument, !side, limit_tick, 32'(target), 0, mode);
+        default: begin
+          longint quantity;
+          quantity = target + longint'(lot) * env.rng.range(0, 3);
+          if (quantity > largest) quantity = largest;
+          frame = exec_pre_scan(env, instrument, !side, limit_tick, 32'(quantity), 32'(target),
+                                mode);
+        end
+      endcase
+      env.submit(session, frame);
+    end
+    env.drain();
+    exec_clear(env, instrument);
+    if (verbose)
+      $display("exec random: round %0d, instrument %0d, %0d edges, target %0d", round, instrument,
+               edges.size(), target);
+  end
+  exec_random_summary();
+endtask
+
+// Kinds of result the rounds reached, each of which must appear
+function automatic void exec_random_summary();
+  int counts[string];
+  string kinds[$] = '{"refill", "reduce", "self-trade cancel", "short pre-scan", "uncross fill"};
+  foreach (kinds[i]) counts[kinds[i]] = 0;
+  foreach (scoreboard.journal_log[i])
+    foreach (scoreboard.journal_log[i].results[j]) begin
+      crl_jrn_result_t result;
+      crl_res_flags_t  flags;
+      result = scoreboard.journal_log[i].results[j];
+      flags  = result.flags;
+      if (result.tag == (JrnResultTag | 8'(ResFill)) && flags.refill) counts["refill"]++;
+      if (result.tag == (JrnResultTag | 8'(ResReduce))) counts["reduce"]++;
+      if (result.tag == (JrnResultTag | 8'(ResCancel)) && result.reason == RsnSelfTrade)
+        counts["self-trade cancel"]++;
+      if (result.tag == (JrnResultTag | 8'(ResReject)) &&
+          result.reason inside {RsnFokUnfilled, RsnMinQtyUnmet})
+        counts["short pre-scan"]++;
+      if (result.tag == (JrnResultTag | 8'(ResAuctionFill))) counts["uncross fill"]++;
+    end
+  foreach (kinds[i]) begin
+    $display("exec random: %0d records of kind %s", counts[kinds[i]], kinds[i]);
+    if (counts[kinds[i]] == 0) tb_error($sformatf("exec random: no %s was made", kinds[i]));
+  end
+endfunction
+
+// ----------------------------------------------------------------------------
 // Main
 // ----------------------------------------------------------------------------
 
@@ -1351,6 +1509,7 @@ task automatic exec_run(crl_tb_env env, string name, int unsigned seed);
     "top_exec_sweep_slots":    exec_sweep_slots(env);
     "top_exec_level_carry":    exec_level_carry(env);
     "top_exec_level_writes":   exec_level_writes(env);
+    "top_exec_random_edges":   exec_random_edges(env, 300);
     default:                   $fatal(1, "unknown test %s", name);
   endcase
   env.drain(200_000, "the end of the test");
