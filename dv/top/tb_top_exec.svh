@@ -18,7 +18,7 @@ function automatic bit exec_test(string name);
   return name inside {"top_exec_fill_edges", "top_exec_iceberg_refill", "top_exec_stp_decrement",
                       "top_exec_stp_sweep", "top_exec_prescan", "top_exec_uncross_volume",
                       "top_exec_sweep_slots", "top_exec_level_carry", "top_exec_level_writes",
-                      "top_exec_random_edges"};
+                      "top_exec_random_edges", "top_exec_prescan_wide_level"};
 endfunction
 
 // ----------------------------------------------------------------------------
@@ -1318,6 +1318,48 @@ task automatic exec_level_writes(crl_tb_env env);
 endtask
 
 // ----------------------------------------------------------------------------
+// Pre-scan of a wide level with iceberg reserve
+// ----------------------------------------------------------------------------
+
+// Bids at tick 25 of 65,534 lots showing 7,817, 32,768 lots showing 2,901
+// and 3 lots make 0x1_7FFF_7FFF, of which 0x1_561E_A9E0 is hidden. An FOK
+// sell of 0xFFFE0001 fills in full from that level in every mode, with or
+// without own-group orders on lower ticks.
+task automatic exec_prescan_wide_level(crl_tb_env env);
+  crl_stp_e modes[5];
+  int       gseq;
+  longint   id;
+  exec_widen(env, ExecWideInst);
+  modes = '{StpNone, StpCancelResting, StpCancelAggressor, StpCancelBoth, StpDecrement};
+  for (int own = 0; own <= 1; own++) begin
+    for (int limit_tick = 20; limit_tick <= 25; limit_tick += 5) begin
+      for (int m = -1; m < 5; m++) begin
+        string name;
+        int    session;
+        session = (m < 0) ? 0 : 2;
+        name    = $sformatf("wide level FOK, session %0d, %s, limit %0d, %s", session,
+                            (m < 0) ? "no mode" : modes[m].name(), limit_tick,
+                            own ? "own orders below" : "no own orders");
+        if (own) begin
+          exec_place(env, 3, exec_order(env, ExecWideInst, SideBuy, 20, exec_lots(32_769)), id);
+          exec_place(env, 2, exec_order(env, ExecWideInst, SideBuy, 21, exec_lots(32_767)), id);
+        end
+        exec_place(env, 1, exec_iceberg(env, ExecWideInst, SideBuy, 25, exec_lots(65_534),
+                                        exec_lots(7_817)), id);
+        exec_place(env, 8, exec_iceberg(env, ExecWideInst, SideBuy, 25, exec_lots(32_768),
+                                        exec_lots(2_901)), id);
+        exec_place(env, 7, exec_order(env, ExecWideInst, SideBuy, 25, exec_lots(3)), id);
+        exec_send(env, session, exec_pre_scan(env, ExecWideInst, SideSell, limit_tick,
+                                              exec_lots(65_535), 0, (m < 0) ? StpNone : modes[m]),
+                  gseq);
+        exec_expect_whole(env, name, gseq, exec_lots(65_535));
+        exec_clear(env, ExecWideInst);
+      end
+    end
+  end
+endtask
+
+// ----------------------------------------------------------------------------
 // Random books met at their edges
 // ----------------------------------------------------------------------------
 
@@ -1329,6 +1371,27 @@ function automatic int unsigned exec_random_lots(crl_tb_env env, int instrument)
   if (env.rng.chance(30)) return int'(env.rng.range(1, 65_535));
   picks = '{1, 2, 3, 32_767, 32_768, 32_769, 65_533, 65_534, 65_535};
   return picks[env.rng.below(picks.size())];
+endfunction
+
+// Resting side of the model's book and the aggressor, for +verbose
+function automatic void exec_show_book(crl_tb_env env, int instrument, bit side);
+  for (int tick = 0; tick < int'(env.cfg.NumTicks); tick++) begin
+    int slots[$];
+    scoreboard.model.level_orders(instrument, side, tick, slots);
+    foreach (slots[i])
+      $display("exec random: side %0d tick %0d order %0h session %0d visible %0d hidden %0d peak %0d",
+               side, tick, scoreboard.model.make_id(slots[i]), scoreboard.model.orders[slots[i]].session,
+               scoreboard.model.orders[slots[i]].visible, scoreboard.model.orders[slots[i]].hidden,
+               scoreboard.model.orders[slots[i]].peak);
+  end
+endfunction
+
+function automatic void exec_show_frame(crl_frame_t frame, int session);
+  crl_body_new_t body;
+  body = crl_body_new_t'(frame.body);
+  $display("exec random: session %0d side %0d type %0d tif %0d stp %0d price %0d quantity %0d aux %0d",
+           session, body.side, body.ord_type, body.tif, body.stp_mode, $signed(body.price),
+           body.quantity, body.aux_qty);
 endfunction
 
 // Quantities at which a first-pass fill, an order's leaves or a level end
@@ -1411,6 +1474,7 @@ task automatic exec_random_edges(crl_tb_env env, int rounds);
 
     // Quantity at an edge
     exec_edges(env, instrument, side, edges);
+    if (verbose) exec_show_book(env, instrument, side);
     target = edges[env.rng.below(edges.size())] + longint'(lot) * env.rng.range(-1, 1);
     if (target < lot) target = lot;
     if (target > largest) target = largest;
@@ -1420,7 +1484,8 @@ task automatic exec_random_edges(crl_tb_env env, int rounds);
     mode    = env.rng.chance(40) ? StpDecrement : modes[env.rng.below(5)];
     if (session != 2) mode = StpNone;
     if (auction) begin
-      env.submit(0, exec_order(env, instrument, !side, near + 12 * sign, 32'(target)));
+      frame = exec_order(env, instrument, !side, near + 12 * sign, 32'(target));
+      env.submit(0, frame);
       env.admin(make_state(instrument, StateContinuous));
     end else begin
       int limit_tick;
@@ -1439,11 +1504,13 @@ task automatic exec_random_edges(crl_tb_env env, int rounds);
       endcase
       env.submit(session, frame);
     end
-    env.drain();
-    exec_clear(env, instrument);
-    if (verbose)
+    if (verbose) begin
       $display("exec random: round %0d, instrument %0d, %0d edges, target %0d", round, instrument,
                edges.size(), target);
+      exec_show_frame(frame, auction ? 0 : session);
+    end
+    env.drain();
+    exec_clear(env, instrument);
   end
   exec_random_summary();
 endtask
@@ -1497,6 +1564,8 @@ task automatic exec_run(crl_tb_env env, string name, int unsigned seed);
   fork
     env.host_pointer_loop();
   join_none
+  if ($value$plusargs("error_limit=%d", error_limit))
+    $display("exec: error limit %0d", error_limit);
   env.apply_reset();
   env.configure();
   case (name)
@@ -1510,6 +1579,7 @@ task automatic exec_run(crl_tb_env env, string name, int unsigned seed);
     "top_exec_level_carry":    exec_level_carry(env);
     "top_exec_level_writes":   exec_level_writes(env);
     "top_exec_random_edges":   exec_random_edges(env, 300);
+    "top_exec_prescan_wide_level": exec_prescan_wide_level(env);
     default:                   $fatal(1, "unknown test %s", name);
   endcase
   env.drain(200_000, "the end of the test");
