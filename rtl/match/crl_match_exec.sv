@@ -9,7 +9,9 @@ module crl_match_exec #(
     input logic clk_i,
     input logic rst_ni,
 
-    // Op at c7 and its context, which is the next op_i
+    // Ops at c6 and c7 with their contexts, which are the next op_i
+    input crl_match_pkg::op_t  op6_i,
+    input crl_match_pkg::ctx_t ctx6_i,
     input crl_match_pkg::op_t  op7_i,
     input crl_match_pkg::ctx_t ctx7_i,
 
@@ -43,13 +45,41 @@ module crl_match_exec #(
 
   typedef logic [QtyW+2:0] scan_qty_t;
 
+  localparam int unsigned HighW = LevelQtyW - QtyW;
+
+  typedef logic [QtyW+1:0] low_sum_t;
+  typedef logic [HighW-1:0] high_t;
+  typedef logic [LevelQtyW-1:0] level_qty_t;
+
+  // Carry-select level total, as in crl_match_write
+  function automatic level_qty_t join_high(input high_t high, input low_sum_t low);
+    unique case (low[QtyW+1:QtyW])
+      2'b01:   return {high + high_t'(1), low[QtyW-1:0]};
+      2'b11:   return {high - high_t'(1), low[QtyW-1:0]};
+      default: return {high, low[QtyW-1:0]};
+    endcase
+  endfunction
+
   // ==========================================================================
-  // c7: terms that do not depend on the order row
+  // c6: progress and message quantity
   // ==========================================================================
 
   // The context read here already holds the c9 sums of the op 4 cycles ahead,
   // which it took at this op's c5. Nothing writes the progress of this
-  // context between here and c8.
+  // context between here and c8. Both are registered here so that the c7
+  // arithmetic starts from flops and not from the context select.
+  crl_ctx_t        prog_early_q;
+  logic [QtyW-1:0] quantity_q;
+
+  always_ff @(posedge clk_i) begin
+    prog_early_q <= op6_i.from_head ? op6_i.prog : ctx6_i.prog;
+    quantity_q   <= ctx6_i.msg.quantity;
+  end
+
+  // ==========================================================================
+  // c7: terms that do not depend on the order row
+  // ==========================================================================
+
   crl_ctx_t         prog7;
   logic             by_order7;
   logic [QtyW-1:0]  count7;
@@ -61,7 +91,7 @@ module crl_match_exec #(
   scan_qty_t        level_excess7;
   logic             level_high7;
 
-  assign prog7 = op7_i.from_head ? op7_i.prog : ctx7_i.prog;
+  assign prog7 = prog_early_q;
 
   if (Cfg.EnStp) begin : gen_by_order
     assign by_order7 = (op7_i.agg.stp_mode != StpNone) && (op7_i.agg.stp_group != '0);
@@ -116,6 +146,59 @@ module crl_match_exec #(
     own_reached_q   <= prog7.scan_sum >= op7_i.agg.needed;
     level_reached_q <= level_high7 || !level_excess7[QtyW+2];
     cross_high_q    <= prog7.auction.buy_total[QtyW+SlotW:QtyW] != '0;
+  end
+
+  // ==========================================================================
+  // c7: totals of a named op
+  // ==========================================================================
+
+  // A cancel, reduce or walk cancel carries its order row since c2 and its
+  // level entry is final at c6, so its sums are formed here and c8 only
+  // selects them.
+  logic        [QtyW-1:0] row_visible7;
+  logic        [QtyW-1:0] row_hidden7;
+  level_qty_t             level_visible7;
+  level_qty_t             level_hidden7;
+  high_t                  visible_high7;
+  high_t                  hidden_high7;
+  low_sum_t               visible_low7;
+  low_sum_t               hidden_low7;
+  logic                   reduce7;
+  logic                   in_visible7;
+  named_sums_t            named7;
+  named_sums_t            named_q;
+
+  assign row_visible7   = op7_i.row.visible;
+  assign row_hidden7    = op7_i.row.hidden;
+  assign level_visible7 = op7_i.level.visible;
+  assign level_hidden7  = op7_i.level.hidden;
+  assign visible_high7  = level_visible7[LevelQtyW-1:QtyW];
+  assign hidden_high7   = level_hidden7[LevelQtyW-1:QtyW];
+  assign visible_low7   = low_sum_t'(level_visible7[QtyW-1:0]);
+  assign hidden_low7    = low_sum_t'(level_hidden7[QtyW-1:0]);
+  assign reduce7        = op7_i.kind == OpNamed && op7_i.named == NamedReduce;
+  assign in_visible7    = quantity_q <= row_visible7;
+
+  always_comb begin
+    named7.level_visible = join_high(visible_high7, visible_low7 - low_sum_t'(row_visible7));
+    named7.level_hidden  = join_high(hidden_high7, hidden_low7 - low_sum_t'(row_hidden7));
+    named7.row_visible   = row_visible7;
+    named7.row_hidden    = row_hidden7;
+    if (reduce7 && in_visible7) begin
+      named7.level_visible = join_high(visible_high7, visible_low7 - low_sum_t'(row_visible7) +
+                                       low_sum_t'(quantity_q));
+      named7.row_visible   = quantity_q;
+      named7.row_hidden    = '0;
+    end else if (reduce7) begin
+      named7.level_visible = level_visible7;
+      named7.level_hidden  = join_high(hidden_high7, hidden_low7 - low_sum_t'(row_hidden7) +
+                                       low_sum_t'(quantity_q) - low_sum_t'(row_visible7));
+      named7.row_hidden    = quantity_q - row_visible7;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    named_q <= named7;
   end
 
   // ==========================================================================
@@ -189,11 +272,10 @@ module crl_match_exec #(
     endcase
   end
 
+  // The op keeps the row it carries. The write takes the read row beside it
+  // and selects after its arithmetic.
   always_comb begin
     op8 = op_i;
-    if (row_read_q) begin
-      op8.row = row8;
-    end
     op8.action   = action8;
     op8.stp_both = stp_hit8 && op_i.agg.stp_mode == StpCancelBoth;
     if (op_i.kind == OpCross) begin
@@ -242,8 +324,8 @@ module crl_match_exec #(
       .Cfg(Cfg)
   ) u_write (
       .op_i          (op8),
-      .ctx_i         (ctx_i),
       .prog_i        (prog_q),
+      .named_i       (named_q),
       .head_row_i    (row8),
       .next_i        (next_rdata_i),
       .bits_i        (bits_i),
@@ -279,8 +361,8 @@ module crl_match_exec #(
   // Terms of the c9 sums
   always_comb begin
     terms_o              = '0;
-    terms_o.visible      = op8.row.visible;
-    terms_o.hidden       = op8.row.hidden;
+    terms_o.visible      = row_read_q ? row8.visible : op_i.row.visible;
+    terms_o.hidden       = row_read_q ? row8.hidden : op_i.row.hidden;
     terms_o.taken        = fill_taken8;
     terms_o.refill       = fill_refill8;
     terms_o.done         = fill_done8;
@@ -301,7 +383,7 @@ module crl_match_exec #(
   end
 
   logic unused_fields;
-  assign unused_fields = ^{op7_i, ctx7_i};
+  assign unused_fields = ^{op6_i, ctx6_i, op7_i, ctx7_i};
 
   assign used_up_o     = used_up8;
   assign cross_spent_o = cross_spent8;
@@ -326,7 +408,15 @@ module crl_match_exec #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       op_i.valid |-> row_read_q == searches_row(op_i.kind));
 
-  // The progress read at c7 is still the context's at c8
+  // The progress registered at c6 is still the context's at c7 and c8
+  a_prog_early :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      op7_i.valid |-> prog_early_q == (op7_i.from_head ? op7_i.prog : ctx7_i.prog));
+
+  a_quantity_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      op7_i.valid |-> quantity_q == ctx7_i.msg.quantity);
+
   a_prog_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       op_i.valid && !op_i.from_head |-> prog_q == ctx_i.prog);

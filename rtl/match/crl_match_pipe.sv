@@ -530,6 +530,8 @@ module crl_match_pipe #(
   ) u_exec (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .op6_i         (op_q[6]),
+      .ctx6_i        (ctx_i[op_q[6].ctx]),
       .op7_i         (op_q[7]),
       .ctx7_i        (ctx_i[op_q[7].ctx]),
       .op_i          (with_ffs(op_q[8], 8)),

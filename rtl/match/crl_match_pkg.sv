@@ -191,6 +191,19 @@ package crl_match_pkg;
   } sum_terms_t;
 
   // --------------------------------------------------------------------------
+  // Named-op quantities
+  // --------------------------------------------------------------------------
+
+  // New level totals and order quantities of a cancel, reduce or walk cancel,
+  // formed at c7 from the row that the op carries since c2
+  typedef struct packed {
+    logic [LevelQtyW-1:0] level_visible;
+    logic [LevelQtyW-1:0] level_hidden;
+    logic [QtyW-1:0]      row_visible;
+    logic [QtyW-1:0]      row_hidden;
+  } named_sums_t;
+
+  // --------------------------------------------------------------------------
   // Helpers
   // --------------------------------------------------------------------------
 

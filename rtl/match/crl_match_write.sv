@@ -7,8 +7,8 @@ module crl_match_write #(
     parameter crl_pkg::crl_cfg_t Cfg = crl_pkg::CfgDefault
 ) (
     input crl_match_pkg::op_t                       op_i,
-    input crl_match_pkg::ctx_t                      ctx_i,
     input crl_pkg::crl_ctx_t                        prog_i,
+    input crl_match_pkg::named_sums_t               named_i,
     input crl_pkg::crl_order_t                      head_row_i,
     input logic                [crl_pkg::SlotW-1:0] next_i,
     input logic                [  Cfg.NumTicks-1:0] bits_i,
@@ -45,11 +45,9 @@ module crl_match_write #(
 
 
   op_t              op6;
-  ctx_t             ctx6;
   logic [SlotW-1:0] next6;
 
   assign op6   = op_i;
-  assign ctx6  = ctx_i;
   assign next6 = next_i;
 
   crl_ctx_t prog6;
@@ -94,19 +92,17 @@ module crl_match_write #(
       .level_empty_o (fill_empty)
   );
 
-  // Unlink and reduce arithmetic of a named, walked or swept order
+  // Unlink of a named, walked or swept order. A named op carries its row and
+  // brings its sums from c7. A swept order is the row read at c6, which
+  // arrives only now, so only the sweep subtracts here.
   logic                   unlink_is_head;
   logic                   unlink_is_tail;
   logic                   unlink_empties;
+  logic                   reduce6;
   crl_level_t             unlink_level;
-  logic                   reduce_in_visible;
-  logic       [ QtyW-1:0] reduce_visible;
-  logic       [ QtyW-1:0] reduce_hidden;
   logic       [SlotW-1:0] unlink_next;
 
-  assign reduce_in_visible = ctx6.msg.quantity <= op6.row.visible;
-  assign reduce_visible    = reduce_in_visible ? ctx6.msg.quantity : op6.row.visible;
-  assign reduce_hidden     = reduce_in_visible ? '0 : ctx6.msg.quantity - op6.row.visible;
+  assign reduce6        = op6.kind == OpNamed && op6.named == NamedReduce;
   assign unlink_is_head = op6.level.head == op6.slot;
   assign unlink_is_tail = op6.level.tail == op6.slot;
   assign unlink_empties = op6.level.count == LevelCountW'(1);
@@ -153,21 +149,18 @@ module crl_match_write #(
   assign visible_low6       = low_sum_t'(op6.level.visible[QtyW-1:0]);
   assign hidden_low6        = low_sum_t'(op6.level.hidden[QtyW-1:0]);
 
+  logic [LevelQtyW-1:0] swept_visible;
+  logic [LevelQtyW-1:0] swept_hidden;
+
+  assign swept_visible = join_high(visible_high6, visible_low6 - low_sum_t'(head_row_i.visible));
+  assign swept_hidden  = join_high(hidden_high6, hidden_low6 - low_sum_t'(head_row_i.hidden));
+
   always_comb begin
-    unlink_level = op6.level;
-    if (op6.kind == OpNamed && op6.named == NamedReduce) begin
-      if (!reduce_in_visible) begin
-        unlink_level.hidden = join_high(hidden_high6, hidden_low6 - low_sum_t'(op6.row.hidden) +
-                                        low_sum_t'(ctx6.msg.quantity) - low_sum_t'(op6.row.visible));
-      end else begin
-        unlink_level.visible = join_high(visible_high6, visible_low6 -
-                                         low_sum_t'(op6.row.visible) + low_sum_t'(ctx6.msg.quantity));
-        unlink_level.hidden = join_high(hidden_high6, hidden_low6 - low_sum_t'(op6.row.hidden));
-      end
-    end else begin
-      unlink_level.count   = op6.level.count - LevelCountW'(1);
-      unlink_level.visible = join_high(visible_high6, visible_low6 - low_sum_t'(op6.row.visible));
-      unlink_level.hidden  = join_high(hidden_high6, hidden_low6 - low_sum_t'(op6.row.hidden));
+    unlink_level         = op6.level;
+    unlink_level.visible = (op6.kind == OpSweep) ? swept_visible : named_i.level_visible;
+    unlink_level.hidden  = (op6.kind == OpSweep) ? swept_hidden : named_i.level_hidden;
+    if (!reduce6) begin
+      unlink_level.count = op6.level.count - LevelCountW'(1);
       if (unlink_is_head) begin
         unlink_level.head = unlink_next;
       end
@@ -297,11 +290,11 @@ module crl_match_write #(
         level_wdata_o = place_level;
       end
       OpNamed, OpWalk, OpSweep: begin
-        order_wdata_o = op6.row;
+        order_wdata_o = (op6.kind == OpSweep) ? head_row_i : op6.row;
         level_wdata_o = unlink_level;
-        if (op6.named == NamedReduce && op6.kind == OpNamed) begin
-          order_wdata_o.visible = reduce_visible;
-          order_wdata_o.hidden  = reduce_hidden;
+        if (reduce6) begin
+          order_wdata_o.visible = named_i.row_visible;
+          order_wdata_o.hidden  = named_i.row_hidden;
         end else begin
           order_wdata_o.in_use = 1'b0;
         end
@@ -379,7 +372,7 @@ module crl_match_write #(
 
 
   logic unused_fields;
-  assign unused_fields  = ^{op6, ctx6};
+  assign unused_fields  = ^op6;
 
   assign order_write_o  = order_write6;
   assign order_addr_o   = (op6.kind == OpPlace) ? agg_slot6 : op6.slot;
