@@ -66,14 +66,42 @@ module crl_match_exec #(
 
   // The context read here already holds the c9 sums of the op 4 cycles ahead,
   // which it took at this op's c5. Nothing writes the progress of this
-  // context between here and c8. Both are registered here so that the c7
-  // arithmetic starts from flops and not from the context select.
+  // context between here and c8. The progress, the level count and the
+  // pre-scan choices are registered here so that the c7 arithmetic starts
+  // from flops and not from the context select.
+  crl_ctx_t        prog6;
+  logic            by_order6;
+  logic [QtyW-1:0] count6;
+  logic            level_end6;
+  logic            carried6;
+
+  assign prog6 = op6_i.from_head ? op6_i.prog : ctx6_i.prog;
+
+  if (Cfg.EnStp) begin : gen_by_order
+    assign by_order6 = (op6_i.agg.stp_mode != StpNone) && (op6_i.agg.stp_group != '0);
+  end else begin : gen_by_level
+    assign by_order6 = 1'b0;
+  end
+
+  assign count6     = op6_i.at_head ? QtyW'(op6_i.level.count) : prog6.count;
+  assign level_end6 = count6 == QtyW'(1);
+  assign carried6   = by_order6 && op6_i.agg.stp_mode != StpCancelResting && level_end6 &&
+                      !op6_i.at_head;
+
   crl_ctx_t        prog_early_q;
   logic [QtyW-1:0] quantity_q;
+  logic            by_order_early_q;
+  logic [QtyW-1:0] count_early_q;
+  logic            hidden_counts_early_q;
+  logic [QtyW-1:0] carried_filled_q;
 
   always_ff @(posedge clk_i) begin
-    prog_early_q <= op6_i.from_head ? op6_i.prog : ctx6_i.prog;
-    quantity_q   <= ctx6_i.msg.quantity;
+    prog_early_q          <= prog6;
+    quantity_q            <= ctx6_i.msg.quantity;
+    by_order_early_q      <= by_order6;
+    count_early_q         <= count6;
+    hidden_counts_early_q <= op6_i.agg.stp_mode == StpCancelResting || level_end6;
+    carried_filled_q      <= carried6 ? prog6.filled : '0;
   end
 
   // ==========================================================================
@@ -83,34 +111,25 @@ module crl_match_exec #(
   crl_ctx_t         prog7;
   logic             by_order7;
   logic [QtyW-1:0]  count7;
-  logic             level_end7;
   logic             hidden_counts7;
-  logic             carried7;
+  logic [QtyW-1:0]  carried_filled7;
   logic [QtyW-1:0]  scan_base7;
   scan_qty_t        scan_slack7;
   scan_qty_t        level_excess7;
   logic             level_high7;
 
-  assign prog7 = prog_early_q;
-
-  if (Cfg.EnStp) begin : gen_by_order
-    assign by_order7 = (op7_i.agg.stp_mode != StpNone) && (op7_i.agg.stp_group != '0);
-  end else begin : gen_by_level
-    assign by_order7 = 1'b0;
-  end
-
-  assign count7         = op7_i.at_head ? QtyW'(op7_i.level.count) : prog7.count;
-  assign level_end7     = count7 == QtyW'(1);
-  assign hidden_counts7 = op7_i.agg.stp_mode == StpCancelResting || level_end7;
-  assign carried7       = by_order7 && op7_i.agg.stp_mode != StpCancelResting && level_end7 &&
-                          !op7_i.at_head;
+  assign prog7           = prog_early_q;
+  assign by_order7       = by_order_early_q;
+  assign count7          = count_early_q;
+  assign hidden_counts7  = hidden_counts_early_q;
+  assign carried_filled7 = carried_filled_q;
 
   // A pre-scan sum keeps only the low word, because a level total at or
   // above 2^32 always reaches the needed quantity. A scan by level carries
   // nothing to the level end.
-  assign scan_base7    = prog7.scan_sum + (carried7 ? prog7.filled : '0);
+  assign scan_base7    = prog7.scan_sum + carried_filled7;
   assign scan_slack7   = scan_qty_t'(op7_i.agg.needed) - scan_qty_t'(prog7.scan_sum) -
-                         (carried7 ? scan_qty_t'(prog7.filled) : '0);
+                         scan_qty_t'(carried_filled7);
   assign level_excess7 = scan_qty_t'(op7_i.level.visible[QtyW-1:0]) +
                          scan_qty_t'(op7_i.level.hidden[QtyW-1:0]) +
                          scan_qty_t'(prog7.scan_sum) - scan_qty_t'(op7_i.agg.needed);
@@ -412,6 +431,10 @@ module crl_match_exec #(
   a_prog_early :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       op7_i.valid |-> prog_early_q == (op7_i.from_head ? op7_i.prog : ctx7_i.prog));
+
+  a_count_early :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      op7_i.valid |-> count7 == (op7_i.at_head ? QtyW'(op7_i.level.count) : prog7.count));
 
   a_quantity_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
