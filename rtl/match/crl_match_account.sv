@@ -30,9 +30,11 @@ module crl_match_account #(
   import crl_match_pkg::*;
 
   sum_terms_t terms_q;
+  logic       used_up_q;
 
   always_ff @(posedge clk_i) begin
-    terms_q <= terms8_i;
+    terms_q   <= terms8_i;
+    used_up_q <= used_up8_i;
   end
 
   // ==========================================================================
@@ -124,8 +126,10 @@ module crl_match_account #(
       .fill_quantity_i (quantity),
       .fill_leaves_i   (leaves),
       .agg_left_i      (agg_left),
+      .used_up_i       (used_up_q),
       .place_visible_i (op9_i.row.visible),
       .target_leaves_i (order_leaves),
+      .reduced_i       (terms_q.reduced),
       .reduce_visible_i(op9_i.row.visible),
       .scan_sum_i      (scan_sum),
       .valid_o         (result_valid_o),
@@ -137,12 +141,10 @@ module crl_match_account #(
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  logic     used_up_q;
   logic     cross_spent_q;
   crl_ctx_t outcome_q;
 
   always_ff @(posedge clk_i) begin
-    used_up_q     <= used_up8_i;
     cross_spent_q <= cross_spent8_i;
     outcome_q     <= outcome8_i;
   end

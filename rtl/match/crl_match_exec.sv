@@ -9,7 +9,8 @@ module crl_match_exec #(
     input logic clk_i,
     input logic rst_ni,
 
-    // Ops at c6 and c7 with their contexts, which are the next op_i
+    // Ops at c5 to c7 with their contexts, which are the next op_i
+    input crl_match_pkg::ctx_t ctx5_i,
     input crl_match_pkg::op_t  op6_i,
     input crl_match_pkg::ctx_t ctx6_i,
     input crl_match_pkg::op_t  op7_i,
@@ -61,7 +62,19 @@ module crl_match_exec #(
   endfunction
 
   // ==========================================================================
-  // c6: progress and message quantity
+  // c5: message quantity
+  // ==========================================================================
+
+  // A cancel or reduce names its quantity in the message, which is fixed from
+  // the pick on
+  logic [QtyW-1:0] quantity_early_q;
+
+  always_ff @(posedge clk_i) begin
+    quantity_early_q <= ctx5_i.msg.quantity;
+  end
+
+  // ==========================================================================
+  // c6: progress, level count and named-op differences
   // ==========================================================================
 
   // The context read here already holds the c9 sums of the op 4 cycles ahead,
@@ -88,8 +101,22 @@ module crl_match_exec #(
   assign carried6   = by_order6 && op6_i.agg.stp_mode != StpCancelResting && level_end6 &&
                       !op6_i.at_head;
 
+  // A named op carries its row since c2 and its level entry is final here.
+  // The differences that do not need the message quantity are formed here,
+  // and c7 adds the quantity to them.
+  logic [QtyW-1:0] row_visible6;
+  logic [QtyW-1:0] row_hidden6;
+
+  assign row_visible6 = op6_i.row.visible;
+  assign row_hidden6  = op6_i.row.hidden;
+
   crl_ctx_t        prog_early_q;
   logic [QtyW-1:0] quantity_q;
+  logic            in_visible_q;
+  logic [QtyW-1:0] spill_q;
+  low_sum_t        visible_cut_q;
+  low_sum_t        hidden_cut_q;
+  logic [QtyW-1:0] leaves_q;
   logic            by_order_early_q;
   logic [QtyW-1:0] count_early_q;
   logic            hidden_counts_early_q;
@@ -97,7 +124,12 @@ module crl_match_exec #(
 
   always_ff @(posedge clk_i) begin
     prog_early_q          <= prog6;
-    quantity_q            <= ctx6_i.msg.quantity;
+    quantity_q            <= quantity_early_q;
+    in_visible_q          <= quantity_early_q <= row_visible6;
+    spill_q               <= quantity_early_q - row_visible6;
+    visible_cut_q         <= low_sum_t'(op6_i.level.visible[QtyW-1:0]) - low_sum_t'(row_visible6);
+    hidden_cut_q          <= low_sum_t'(op6_i.level.hidden[QtyW-1:0]) - low_sum_t'(row_hidden6);
+    leaves_q              <= row_visible6 + row_hidden6;
     by_order_early_q      <= by_order6;
     count_early_q         <= count6;
     hidden_counts_early_q <= op6_i.agg.stp_mode == StpCancelResting || level_end6;
@@ -171,48 +203,35 @@ module crl_match_exec #(
   // c7: totals of a named op
   // ==========================================================================
 
-  // A cancel, reduce or walk cancel carries its order row since c2 and its
-  // level entry is final at c6, so its sums are formed here and c8 only
-  // selects them.
-  logic        [QtyW-1:0] row_visible7;
-  logic        [QtyW-1:0] row_hidden7;
-  level_qty_t             level_visible7;
-  level_qty_t             level_hidden7;
-  high_t                  visible_high7;
-  high_t                  hidden_high7;
-  low_sum_t               visible_low7;
-  low_sum_t               hidden_low7;
-  logic                   reduce7;
-  logic                   in_visible7;
-  named_sums_t            named7;
-  named_sums_t            named_q;
+  // A cancel or walk cancel takes the differences of c6. A reduce adds its
+  // quantity to the visible total when the new quantity stays visible, and
+  // otherwise adds the part above the visible quantity to the hidden total.
+  level_qty_t  level_visible7;
+  high_t       visible_high7;
+  high_t       hidden_high7;
+  logic        reduce7;
+  named_sums_t named7;
+  named_sums_t named_q;
 
-  assign row_visible7   = op7_i.row.visible;
-  assign row_hidden7    = op7_i.row.hidden;
   assign level_visible7 = op7_i.level.visible;
-  assign level_hidden7  = op7_i.level.hidden;
   assign visible_high7  = level_visible7[LevelQtyW-1:QtyW];
-  assign hidden_high7   = level_hidden7[LevelQtyW-1:QtyW];
-  assign visible_low7   = low_sum_t'(level_visible7[QtyW-1:0]);
-  assign hidden_low7    = low_sum_t'(level_hidden7[QtyW-1:0]);
+  assign hidden_high7   = op7_i.level.hidden[LevelQtyW-1:QtyW];
   assign reduce7        = op7_i.kind == OpNamed && op7_i.named == NamedReduce;
-  assign in_visible7    = quantity_q <= row_visible7;
 
   always_comb begin
-    named7.level_visible = join_high(visible_high7, visible_low7 - low_sum_t'(row_visible7));
-    named7.level_hidden  = join_high(hidden_high7, hidden_low7 - low_sum_t'(row_hidden7));
-    named7.row_visible   = row_visible7;
-    named7.row_hidden    = row_hidden7;
-    if (reduce7 && in_visible7) begin
-      named7.level_visible = join_high(visible_high7, visible_low7 - low_sum_t'(row_visible7) +
-                                       low_sum_t'(quantity_q));
+    named7.level_visible = join_high(visible_high7, visible_cut_q);
+    named7.level_hidden  = join_high(hidden_high7, hidden_cut_q);
+    named7.row_visible   = op7_i.row.visible;
+    named7.row_hidden    = op7_i.row.hidden;
+    named7.reduced       = leaves_q - quantity_q;
+    if (reduce7 && in_visible_q) begin
+      named7.level_visible = join_high(visible_high7, visible_cut_q + low_sum_t'(quantity_q));
       named7.row_visible   = quantity_q;
       named7.row_hidden    = '0;
     end else if (reduce7) begin
       named7.level_visible = level_visible7;
-      named7.level_hidden  = join_high(hidden_high7, hidden_low7 - low_sum_t'(row_hidden7) +
-                                       low_sum_t'(quantity_q) - low_sum_t'(row_visible7));
-      named7.row_hidden    = quantity_q - row_visible7;
+      named7.level_hidden  = join_high(hidden_high7, hidden_cut_q + low_sum_t'(spill_q));
+      named7.row_hidden    = spill_q;
     end
   end
 
@@ -377,6 +396,29 @@ module crl_match_exec #(
       .update_done_o (update_done_o)
   );
 
+  // The pre-scan sum of c9 takes its three terms as one carry-save row, so
+  // that c9 is left with a single carry chain
+  logic [QtyW-1:0] scan_base8;
+  logic [QtyW-1:0] scan_visible8;
+  logic [QtyW-1:0] scan_hidden8;
+
+  always_comb begin
+    scan_base8    = scan_base_q;
+    scan_visible8 = '0;
+    scan_hidden8  = '0;
+    if (by_order_q) begin
+      if (op8.own) begin
+        scan_base8 = prog_q.scan_sum;
+      end else begin
+        scan_visible8 = row8.visible;
+        scan_hidden8  = hidden_counts_q ? row8.hidden : '0;
+      end
+    end else begin
+      scan_visible8 = op_i.level.visible[QtyW-1:0];
+      scan_hidden8  = op_i.level.hidden[QtyW-1:0];
+    end
+  end
+
   // Terms of the c9 sums
   always_comb begin
     terms_o              = '0;
@@ -387,22 +429,14 @@ module crl_match_exec #(
     terms_o.done         = fill_done8;
     terms_o.scan_reached = scan_reached8;
     terms_o.scan_count   = count_q;
-    terms_o.scan_base    = scan_base_q;
-    if (by_order_q) begin
-      if (op8.own) begin
-        terms_o.scan_base = prog_q.scan_sum;
-      end else begin
-        terms_o.scan_visible = row8.visible;
-        terms_o.scan_hidden  = hidden_counts_q ? row8.hidden : '0;
-      end
-    end else begin
-      terms_o.scan_visible = op_i.level.visible[QtyW-1:0];
-      terms_o.scan_hidden  = op_i.level.hidden[QtyW-1:0];
-    end
+    terms_o.reduced      = named_q.reduced;
+    terms_o.scan_save    = scan_base8 ^ scan_visible8 ^ scan_hidden8;
+    terms_o.scan_carry   = ((scan_base8 & scan_visible8) | (scan_base8 & scan_hidden8) |
+                            (scan_visible8 & scan_hidden8)) << 1;
   end
 
   logic unused_fields;
-  assign unused_fields = ^{op6_i, ctx6_i, op7_i, ctx7_i};
+  assign unused_fields = ^{ctx5_i, op6_i, ctx6_i, op7_i, ctx7_i};
 
   assign used_up_o     = used_up8;
   assign cross_spent_o = cross_spent8;

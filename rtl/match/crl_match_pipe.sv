@@ -530,6 +530,7 @@ module crl_match_pipe #(
   ) u_exec (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .ctx5_i        (ctx5),
       .op6_i         (op_q[6]),
       .ctx6_i        (ctx_i[op_q[6].ctx]),
       .op7_i         (op_q[7]),

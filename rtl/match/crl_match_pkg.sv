@@ -184,10 +184,10 @@ package crl_match_pkg;
     logic            refill;
     logic            done;
     logic            scan_reached;
-    logic [QtyW-1:0] scan_base;
-    logic [QtyW-1:0] scan_visible;
-    logic [QtyW-1:0] scan_hidden;
+    logic [QtyW-1:0] scan_save;
+    logic [QtyW-1:0] scan_carry;
     logic [QtyW-1:0] scan_count;
+    logic [QtyW-1:0] reduced;
   } sum_terms_t;
 
   // --------------------------------------------------------------------------
@@ -201,6 +201,7 @@ package crl_match_pkg;
     logic [LevelQtyW-1:0] level_hidden;
     logic [QtyW-1:0]      row_visible;
     logic [QtyW-1:0]      row_hidden;
+    logic [QtyW-1:0]      reduced;
   } named_sums_t;
 
   // --------------------------------------------------------------------------

@@ -18,8 +18,14 @@ module crl_match_record #(
     input logic [crl_pkg::QtyW-1:0] fill_quantity_i,
     input logic [crl_pkg::QtyW-1:0] fill_leaves_i,
     input logic [crl_pkg::QtyW-1:0] agg_left_i,
+
+    // The c8 compare that the aggressor is used up, which replaces a zero
+    // test of agg_left_i or fill_remaining_i after their subtract
+    input logic                     used_up_i,
+
     input logic [crl_pkg::QtyW-1:0] place_visible_i,
     input logic [crl_pkg::QtyW-1:0] target_leaves_i,
+    input logic [crl_pkg::QtyW-1:0] reduced_i,
     input logic [crl_pkg::QtyW-1:0] reduce_visible_i,
     input logic [crl_pkg::QtyW-1:0] scan_sum_i,
 
@@ -148,10 +154,10 @@ module crl_match_record #(
             result_o.contra_leaves        = fill_remaining_i;
             result_o.display              = fill_display_i;
             result_o.flags.refill         = fill_refill_i;
-            result_o.flags.aggressor_done = fill_remaining_i == '0;
-            result_o.flags.last           = fill_remaining_i == '0;
+            result_o.flags.aggressor_done = used_up_i;
+            result_o.flags.last           = used_up_i;
             result_o.pool_op              = fill_done_i ? PoolUnlinkFree : PoolNone;
-            result_o.free_contra          = fill_remaining_i == '0;
+            result_o.free_contra          = used_up_i;
           end
           ActAggressor: begin
             result_o = aggressor_cancel;
@@ -170,8 +176,8 @@ module crl_match_record #(
               result_o.contra_session   = op_i.agg.session;
               result_o.contra_leaves    = agg_left_i;
               result_o.flags.stp_contra = 1'b1;
-              result_o.flags.last       = agg_left_i == '0;
-              result_o.free_contra      = agg_left_i == '0;
+              result_o.flags.last       = used_up_i;
+              result_o.free_contra      = used_up_i;
             end
           end
         endcase
@@ -214,7 +220,7 @@ module crl_match_record #(
         unique case (op_i.named)
           NamedReduce: begin
             result_o.kind       = ResReduce;
-            result_o.quantity   = target_leaves_i - ctx_i.msg.quantity;
+            result_o.quantity   = reduced_i;
             result_o.leaves     = ctx_i.msg.quantity;
             result_o.display    = reduce_visible_i;
             result_o.flags.last = 1'b1;

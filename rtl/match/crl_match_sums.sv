@@ -99,7 +99,7 @@ module crl_match_sums (
 
   logic [QtyW-1:0] scan_total;
 
-  assign scan_total = terms_i.scan_base + terms_i.scan_visible + terms_i.scan_hidden;
+  assign scan_total = terms_i.scan_save + terms_i.scan_carry;
 
   always_comb begin
     remaining_o  = prog.remaining;
@@ -136,6 +136,6 @@ module crl_match_sums (
   end
 
   logic unused_fields;
-  assign unused_fields = ^{op_i, prog, terms_i.refill, terms_i.done};
+  assign unused_fields = ^{op_i, prog, terms_i.refill, terms_i.done, terms_i.reduced};
 
 endmodule

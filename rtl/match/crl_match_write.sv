@@ -372,7 +372,7 @@ module crl_match_write #(
 
 
   logic unused_fields;
-  assign unused_fields  = ^op6;
+  assign unused_fields  = ^{op6, named_i.reduced};
 
   assign order_write_o  = order_write6;
   assign order_addr_o   = (op6.kind == OpPlace) ? agg_slot6 : op6.slot;
