@@ -324,7 +324,7 @@ Module                     Function
 ``crl_match_resolve``      First-op resolution at c1
 ``crl_match_named``        Named-order check at c2
 ``crl_match_follow``       Level tick of a speculative follower at c2
-``crl_match_exec``         Book write data, self-trade and outcome at c8
+``crl_match_exec``         Terms from c5 to c7, write data and outcome at c8
 ``crl_match_account``      Progress sums and result record at c9
 ``crl_match_sums``         Progress sums and record quantities at c9
 ``crl_match_write``        Order, level, bitmap and link writes of an op
@@ -424,13 +424,17 @@ c3     level entry read; a named op reads the bitmap row of its row's side,
        and a walk cancel its instrument rows
 c4     bitmap row arrives and enters both find-first-set units
 c5     level entry arrives and is bypassed (section 4.5.3); the head slot is
-       loaded into the order and next port address registers
+       loaded into the order and next port address registers; message
+       quantity registered
 c6     head order and its next link read; find-first-set result registered
-       (512 ticks or fewer)
-c7     find-first-set result registered (more than 512 ticks); progress
-       of the message read and the terms of the c8 compares registered
+       (512 ticks or fewer); progress of the message, level count and
+       carried fill quantity registered; a named op's level differences
+       registered
+c7     find-first-set result registered (more than 512 ticks); terms of the
+       c8 compares and a named op's new totals registered
 c8     head order and next link arrive; compares on the row, book write
-       data, self-trade action, outcome written to the context
+       data, self-trade action, outcome written to the context; pre-scan
+       terms of c9 reduced to one carry-save row
 c9     order, link, level and bitmap writes; progress sums, record
        quantities and result record formed, sums written to the context
 c10    result record to the reorder buffer; instrument dynamic row and book
@@ -462,27 +466,37 @@ level total changes by less than 2^33 in one op, so the change is added to
 its low 32 bits and the high bits are taken from the old value, its
 increment or its decrement (a carry-select split). The outcome takes three
 flags from the compares (remaining quantity used up, uncross volume used
-up, pre-scan sum reached) instead of testing the written sums. Whether the
-op uses the row read at c6 or the row it holds since c2 is decoded from its
-kind at c7 and registered.
+up, pre-scan sum reached) instead of testing the written sums.
+
+No choice between the row read at c6 and the row that a named op holds
+since c2 comes before an adder. A cancel, reduce or walk cancel forms its
+new level totals and order quantities from its own row. The level less
+the row is formed at c6, where the level entry is final, and the message
+quantity (registered at c5) is added at c7. The results are registered
+and c8 only selects them. A swept order subtracts the read row from its
+level directly at c8, as a fill does. The row source is decoded from the
+op's kind at c7 and registered, and it picks only the row quantities of
+the c9 terms.
 
 Everything in these compares that does not depend on the row is prepared
-at c7 in ``crl_match_exec`` and registered. The op reads the progress of
-its message there (from the context, or from the op itself for the first
-op of a message), together with the count that ends a level, the choice of
-the pre-scan terms and the pre-scan slack, which is the needed quantity
-less the pre-scan sum and any hidden quantity carried to the level end.
-A pre-scan step by order then tests the row's visible quantity, plus its
-hidden quantity where it counts, against the slack as one carry-save row
-and one carry chain. A step by level is decided at c7 from the level
-entry, which is final at c6. The pre-scan keeps only the low word of its
-sum, because a level total of 2^32 or more always reaches the needed
-quantity.
+before c8 in ``crl_match_exec`` and registered. The op reads the progress
+of its message at c6 (from the context, or from the op itself for the
+first op of a message), together with the count that ends a level and the
+hidden quantity carried to the level end, and registers them, so no
+context select comes before the c7 sums. At c7 it forms the pre-scan
+slack, which is the needed quantity less the pre-scan sum and the carried
+quantity. A pre-scan step by order then tests the row's visible quantity,
+plus its hidden quantity where it counts, against the slack as one
+carry-save row and one carry chain. A step by level is decided at c7 from
+the level entry, which is final at c6. The pre-scan keeps only the low
+word of its sum, because a level total of 2^32 or more always reaches the
+needed quantity.
 
-The context that c7 reads already holds the sums of the op issued 4 cycles
+The context that c6 reads already holds the sums of the op issued 4 cycles
 earlier, which wrote them at the end of its c9 (the reader's c5). No op
-writes the progress of that context between c7 and c8, and an assertion
-checks that the progress registered at c7 equals the context at c8.
+writes the progress of that context between c6 and c8, and assertions
+check that the progress registered at c6 equals the context at c7 and at
+c8.
 
 The progress sums of the message (remaining and filled quantity, pre-scan
 sum, the counts of a scan, walk or sweep, the uncross volume left) and the
@@ -491,12 +505,16 @@ from the op at c9 and the row quantities, fill flags and pre-scan terms
 registered at c8. Each sum is formed in one place only. The record is built
 from the op at c9, whose row holds the write data by then. The fields that
 a record quotes from the row are unchanged by the write, and the read
-quantities come from the registered terms. The outcome at c8 writes every
-other field of the progress, and the next kind, done and cursor, so the
-drop tests and the continuation cycles do not move. At c9 only the sum
-fields of the context change. The first reader of the sums is the c7 of
-the op issued 4 cycles later, two cycles after the write, and the park at
-c11.
+quantities come from the registered terms. The pre-scan sum adds the two
+vectors of a carry-save row formed at c8. The record takes the c8 compare
+that the aggressor is used up instead of testing its remaining quantity
+for zero after the subtract, and the quantity of a reduce record is formed
+at c7 with the other sums of the named op. The outcome
+at c8 writes every other field of the progress, and the next kind, done
+and cursor, so the drop tests and the continuation cycles do not move. At
+c9 only the sum fields of the context change. The first reader of the sums
+is the c6 of the op issued 4 cycles later, in the cycle after the write,
+and the park at c11.
 
 A named op's bitmap row arrives at c5 and its find-first-set runs from c6,
 with the result by c8 (512 ticks) or c9 (2,048 ticks), in time for its
