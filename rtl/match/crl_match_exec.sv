@@ -44,7 +44,11 @@ module crl_match_exec #(
     return kind inside {OpFill, OpSweep, OpScan, OpCross};
   endfunction
 
-  typedef logic [QtyW+2:0] scan_qty_t;
+  typedef wide_qty_t scan_qty_t;
+
+  function automatic wide_qty_t wide(input logic [QtyW-1:0] quantity);
+    return wide_qty_t'(quantity);
+  endfunction
 
   localparam int unsigned HighW = LevelQtyW - QtyW;
 
@@ -160,11 +164,15 @@ module crl_match_exec #(
   // above 2^32 always reaches the needed quantity. A scan by level carries
   // nothing to the level end.
   assign scan_base7    = prog7.scan_sum + carried_filled7;
-  assign scan_slack7   = scan_qty_t'(op7_i.agg.needed) - scan_qty_t'(prog7.scan_sum) -
-                         scan_qty_t'(carried_filled7);
-  assign level_excess7 = scan_qty_t'(op7_i.level.visible[QtyW-1:0]) +
-                         scan_qty_t'(op7_i.level.hidden[QtyW-1:0]) +
-                         scan_qty_t'(prog7.scan_sum) - scan_qty_t'(op7_i.agg.needed);
+  // a - b - c is formed as ~(~a + b + c), so that one adder row takes
+  // both subtracts
+  carry_save_t level_row7;
+
+  assign scan_slack7   = ~add3(~wide(op7_i.agg.needed), wide(prog7.scan_sum),
+                               wide(carried_filled7), 1'b0);
+  assign level_row7    = add_row(wide(op7_i.level.visible[QtyW-1:0]),
+                                 wide(op7_i.level.hidden[QtyW-1:0]), wide(prog7.scan_sum), 1'b0);
+  assign level_excess7 = add3(level_row7.save, level_row7.carry, ~wide(op7_i.agg.needed), 1'b1);
   assign level_high7   = op7_i.level.visible[LevelQtyW-1:QtyW] != '0 ||
                          op7_i.level.hidden[LevelQtyW-1:QtyW] != '0;
 
@@ -262,11 +270,10 @@ module crl_match_exec #(
 
   // The decrement compare takes visible + hidden - remaining - 1 as one
   // carry-save sum and reads its sign, so no add comes before the compare
-  logic [QtyW+1:0] decrement_excess8;
+  wide_qty_t decrement_excess8;
 
-  assign decrement_excess8 = (QtyW + 2)'(row8.visible) + (QtyW + 2)'(row8.hidden) +
-                             ~(QtyW + 2)'(remaining8);
-  assign keeps_reserve8    = !decrement_excess8[QtyW+1];
+  assign decrement_excess8 = add3(wide(row8.visible), wide(row8.hidden), ~wide(remaining8), 1'b0);
+  assign keeps_reserve8    = !decrement_excess8[QtyW+2];
 
   // A decrement uses up the aggressor when visible + hidden equals the
   // remaining quantity. The test x + y == z is made without a carry chain,
@@ -330,8 +337,8 @@ module crl_match_exec #(
   scan_qty_t scan_excess8;
   logic      scan_reached8;
 
-  assign scan_excess8 = scan_qty_t'(row8.visible) +
-                        (hidden_counts_q ? scan_qty_t'(row8.hidden) : '0) - scan_slack_q;
+  assign scan_excess8 = add3(wide(row8.visible), hidden_counts_q ? wide(row8.hidden) : '0,
+                             ~scan_slack_q, 1'b1);
 
   always_comb begin
     if (!by_order_q) begin

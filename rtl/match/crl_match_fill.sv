@@ -29,6 +29,11 @@ module crl_match_fill #(
   localparam logic [1:0] ActReduce = 2'd2;
 
   typedef logic [LevelQtyW-1:0] level_qty_t;
+  typedef crl_match_pkg::wide_qty_t wide_qty_t;
+
+  function automatic wide_qty_t wide(input logic [QtyW-1:0] quantity);
+    return wide_qty_t'(quantity);
+  endfunction
 
   // --------------------------------------------------------------------------
   // Compares on the head order
@@ -75,7 +80,8 @@ module crl_match_fill #(
   logic [QtyW-1:0] refill_qty;
 
   assign visible_left = visible - partial_i;
-  assign reduced_left = visible + hidden - remaining_i;
+  assign reduced_left = QtyW'(crl_match_pkg::add3(wide(visible), wide(hidden), ~wide(remaining_i),
+                                                  1'b1));
   assign refill_qty   = peak_below_hidden ? peak : hidden;
 
   // A level total changes by less than 2^33 per op, so each new total adds
@@ -131,12 +137,17 @@ module crl_match_fill #(
   assign visible_removed = join_high(visible_high, visible_high_up, visible_high_down,
                                      visible_low - low_sum_t'(visible));
   assign visible_refill_peak = join_high(visible_high, visible_high_up, visible_high_down,
-                                         visible_low - low_sum_t'(visible) + low_sum_t'(peak));
+                                         low_sum_t'(crl_match_pkg::add3(
+                                             wide(level_visible[QtyW-1:0]), ~wide(visible),
+                                             wide(peak), 1'b1)));
   assign visible_refill_hidden = join_high(visible_high, visible_high_up, visible_high_down,
-                                           visible_low - low_sum_t'(visible) +
-                                           low_sum_t'(hidden));
+                                           low_sum_t'(crl_match_pkg::add3(
+                                               wide(level_visible[QtyW-1:0]), ~wide(visible),
+                                               wide(hidden), 1'b1)));
   assign visible_reduced = join_high(visible_high, visible_high_up, visible_high_down,
-                                     visible_low + low_sum_t'(hidden) - low_sum_t'(remaining_i));
+                                     low_sum_t'(crl_match_pkg::add3(
+                                         wide(level_visible[QtyW-1:0]), wide(hidden),
+                                         ~wide(remaining_i), 1'b1)));
   assign hidden_refill_peak = join_high(hidden_high, hidden_high_up, hidden_high_down,
                                         hidden_low - low_sum_t'(peak));
   assign hidden_removed = join_high(hidden_high, hidden_high_up, hidden_high_down,

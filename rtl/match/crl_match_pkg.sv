@@ -208,6 +208,35 @@ package crl_match_pkg;
   // Helpers
   // --------------------------------------------------------------------------
 
+  // Quantity sums of the c7 to c9 arithmetic are formed at this width and
+  // cut to the width of their use
+  typedef logic [QtyW+2:0] wide_qty_t;
+
+  typedef struct packed {
+    wide_qty_t save;
+    wide_qty_t carry;
+  } carry_save_t;
+
+  // One full-adder row. The carry vector is shifted up one place, and its
+  // free low bit takes carry_in, which is the +1 of a subtract.
+  function automatic carry_save_t add_row(input wide_qty_t a, input wide_qty_t b,
+                                          input wide_qty_t c, input logic carry_in);
+    carry_save_t row;
+    row.save  = a ^ b ^ c;
+    row.carry = (((a & b) | (a & c) | (b & c)) << 1) | wide_qty_t'(carry_in);
+    return row;
+  endfunction
+
+  // A three-term sum is written as one adder row and one carry chain. Left
+  // as a - b + c, synthesis shares a - b with other sums and puts two carry
+  // chains in series.
+  function automatic wide_qty_t add3(input wide_qty_t a, input wide_qty_t b, input wide_qty_t c,
+                                     input logic carry_in);
+    carry_save_t row;
+    row = add_row(a, b, c, carry_in);
+    return row.save + row.carry;
+  endfunction
+
   function automatic logic crosses(input crl_side_e side, input logic [TickW-1:0] tick,
                                    input logic [TickW-1:0] limit);
     return (side == SideBuy) ? (tick <= limit) : (tick >= limit);
