@@ -2916,6 +2916,7 @@ module tb_crl_book #(
       "core_follow":   test_core_slack_follow(messages);
       "core_stp":      test_core_stp_sweep();
       "core_band":     test_core_band();
+      "core_named_wide": test_core_named_wide();
       "state_cross":   test_state_cross();
       default:         $fatal(1, "unknown test %s", test_name);
     endcase

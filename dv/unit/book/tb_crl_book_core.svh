@@ -7,18 +7,18 @@
   // Follower probes
   // --------------------------------------------------------------------------
 
-  // An op at c7 prepares its compares from the context that its own
-  // message's op at c11 wrote at c9, four cycles earlier.
+  // An op at c6 registers its progress from the context that its own
+  // message's op at c10 wrote at c9, in the cycle before.
   int unsigned core_scan_follows = 0;
   int unsigned core_fill_follows = 0;
 
   always @(posedge clk) begin
-    if (rst_n && u_match.u_pipe.op_q[7].valid && u_match.u_pipe.op_q[11].valid &&
-        !u_match.u_pipe.op_q[7].from_head &&
-        u_match.u_pipe.op_q[11].ctx == u_match.u_pipe.op_q[7].ctx &&
-        u_match.u_pipe.op_q[11].kind == u_match.u_pipe.op_q[7].kind) begin
-      if (u_match.u_pipe.op_q[7].kind == crl_match_pkg::OpScan) core_scan_follows++;
-      if (u_match.u_pipe.op_q[7].kind == crl_match_pkg::OpFill) core_fill_follows++;
+    if (rst_n && u_match.u_pipe.op_q[6].valid && u_match.u_pipe.op_q[10].valid &&
+        !u_match.u_pipe.op_q[6].from_head &&
+        u_match.u_pipe.op_q[10].ctx == u_match.u_pipe.op_q[6].ctx &&
+        u_match.u_pipe.op_q[10].kind == u_match.u_pipe.op_q[6].kind) begin
+      if (u_match.u_pipe.op_q[6].kind == crl_match_pkg::OpScan) core_scan_follows++;
+      if (u_match.u_pipe.op_q[6].kind == crl_match_pkg::OpFill) core_fill_follows++;
     end
   end
 
@@ -243,4 +243,64 @@
       release_message(mass_inst_msg(inst, 0, 1'b1));
       wait_idle();
     end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Named ops on a level above 2^32
+  // --------------------------------------------------------------------------
+
+  // Both level totals sit above 2^32, and each reduce, cancel and walk cancel
+  // below takes one of them across a multiple of 2^32, through the sums that
+  // a named op forms at c6 and c7. A fill and an instrument sweep then take
+  // the rest through the c8 arithmetic on the read row.
+  task automatic expect_reduce(int unsigned quantity, string what);
+    expect_first(ResReduce, RsnNone, what);
+    if (last_expected.size() != 0 && last_expected[0].quantity != quantity) begin
+      $error("%s: model reduces by %0h", what, last_expected[0].quantity);
+      errors++;
+    end
+  endtask
+
+  task automatic test_core_named_wide();
+    int unsigned ids [6];
+    int unsigned tick;
+    tick = MidTick + 2;
+
+    // Three orders mostly visible and three mostly hidden, sessions 1 and 2
+    for (int unsigned index = 0; index < 6; index++) begin
+      int unsigned peak;
+      peak = (index < 3) ? 32'h6000_0000 : 32'h1000_0000;
+      release_message(new_order(0, 1 + index % 2, SideSell, tick, 32'h7000_0000, OrdIceberg,
+                                TifDay, 1'b0, peak));
+      ids[index] = last_id;
+    end
+    wait_idle();
+    check_book(0);
+
+    // Reduce within the visible quantity, then into the reserve
+    release_message(named(BkModify, 0, 1, ids[0], tick, 32'h0800_0000));
+    expect_reduce(32'h6800_0000, "reduce within the visible quantity");
+    wait_idle();
+    check_book(0);
+    release_message(named(BkModify, 0, 2, ids[3], tick, 32'h1100_0000));
+    expect_reduce(32'h5F00_0000, "reduce into the reserve");
+    wait_idle();
+    check_book(0);
+
+    // Cancel and session walk
+    release_message(named(BkCancel, 0, 1, ids[2]));
+    expect_first(ResCancel, RsnRequested, "cancel on a wide level");
+    wait_idle();
+    check_book(0);
+    release_message(mass_msg(2));
+    wait_idle();
+    check_book(0);
+
+    // Fill through a refill, then sweep the rest
+    release_message(new_order(0, 3, SideBuy, tick, 32'h6800_0000, OrdLimit, TifIoc));
+    wait_idle();
+    check_book(0);
+    release_message(mass_inst_msg(0, 0, 1'b1));
+    wait_idle();
+    expect_empty(0, SideSell);
   endtask
