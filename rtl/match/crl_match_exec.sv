@@ -164,19 +164,34 @@ module crl_match_exec #(
   // above 2^32 always reaches the needed quantity. A scan by level carries
   // nothing to the level end.
   assign scan_base7    = prog7.scan_sum + carried_filled7;
-  // a - b - c is formed as ~(~a + b + c), so that one adder row takes
-  // both subtracts
-  carry_save_t level_row7;
-
-  assign scan_slack7   = ~add3(~wide(op7_i.agg.needed), wide(prog7.scan_sum),
-                               wide(carried_filled7), 1'b0);
-  assign level_row7    = add_row(wide(op7_i.level.visible[QtyW-1:0]),
-                                 wide(op7_i.level.hidden[QtyW-1:0]), wide(prog7.scan_sum), 1'b0);
-  assign level_excess7 = add3(level_row7.save, level_row7.carry, ~wide(op7_i.agg.needed), 1'b1);
+  assign scan_slack7   = wide(op7_i.agg.needed) - wide(prog7.scan_sum) - wide(carried_filled7);
+  assign level_excess7 = wide(op7_i.level.visible[QtyW-1:0]) +
+                         wide(op7_i.level.hidden[QtyW-1:0]) + wide(prog7.scan_sum) -
+                         wide(op7_i.agg.needed);
   assign level_high7   = op7_i.level.visible[LevelQtyW-1:QtyW] != '0 ||
                          op7_i.level.hidden[LevelQtyW-1:QtyW] != '0;
 
+  // Level totals of a fill less the quantity it may take
+  logic [QtyW-1:0] partial7;
+  fill_terms_t     fill_terms7;
+
+  always_comb begin
+    partial7 = prog7.remaining;
+    if (op7_i.kind == OpCross) begin
+      partial7 = (prog7.auction.buy_total[QtyW+SlotW:QtyW] != '0) ? '1 :
+                 prog7.auction.buy_total[QtyW-1:0];
+    end
+  end
+
+  assign fill_terms7.visible_partial   = low_sum_t'(op7_i.level.visible[QtyW-1:0]) -
+                                         low_sum_t'(partial7);
+  assign fill_terms7.visible_remaining = low_sum_t'(op7_i.level.visible[QtyW-1:0]) -
+                                         low_sum_t'(prog7.remaining);
+  assign fill_terms7.hidden_remaining  = low_sum_t'(op7_i.level.hidden[QtyW-1:0]) -
+                                         low_sum_t'(prog7.remaining);
+
   crl_ctx_t        prog_q;
+  fill_terms_t     fill_terms_q;
   logic            row_read_q;
   logic            by_order_q;
   logic            hidden_counts_q;
@@ -197,6 +212,7 @@ module crl_match_exec #(
 
   always_ff @(posedge clk_i) begin
     prog_q          <= prog7;
+    fill_terms_q    <= fill_terms7;
     by_order_q      <= by_order7;
     hidden_counts_q <= hidden_counts7;
     count_q         <= count7;
@@ -272,7 +288,7 @@ module crl_match_exec #(
   // carry-save sum and reads its sign, so no add comes before the compare
   wide_qty_t decrement_excess8;
 
-  assign decrement_excess8 = add3(wide(row8.visible), wide(row8.hidden), ~wide(remaining8), 1'b0);
+  assign decrement_excess8 = wide(row8.visible) + wide(row8.hidden) + ~wide(remaining8);
   assign keeps_reserve8    = !decrement_excess8[QtyW+2];
 
   // A decrement uses up the aggressor when visible + hidden equals the
@@ -337,8 +353,8 @@ module crl_match_exec #(
   scan_qty_t scan_excess8;
   logic      scan_reached8;
 
-  assign scan_excess8 = add3(wide(row8.visible), hidden_counts_q ? wide(row8.hidden) : '0,
-                             ~scan_slack_q, 1'b1);
+  assign scan_excess8 = wide(row8.visible) + (hidden_counts_q ? wide(row8.hidden) : '0) -
+                        scan_slack_q;
 
   always_comb begin
     if (!by_order_q) begin
@@ -371,6 +387,7 @@ module crl_match_exec #(
       .op_i          (op8),
       .prog_i        (prog_q),
       .named_i       (named_q),
+      .fill_terms_i  (fill_terms_q),
       .head_row_i    (row8),
       .next_i        (next_rdata_i),
       .bits_i        (bits_i),
@@ -480,6 +497,14 @@ module crl_match_exec #(
   a_quantity_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       op7_i.valid |-> quantity_q == ctx7_i.msg.quantity);
+
+  a_fill_terms :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      op_i.valid && op_i.kind inside {OpFill, OpCross} |->
+      fill_terms_q.visible_remaining == low_sum_t'(op_i.level.visible[QtyW-1:0]) -
+                                        low_sum_t'(prog_q.remaining) &&
+      fill_terms_q.hidden_remaining == low_sum_t'(op_i.level.hidden[QtyW-1:0]) -
+                                       low_sum_t'(prog_q.remaining));
 
   a_prog_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

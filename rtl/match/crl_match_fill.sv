@@ -12,6 +12,7 @@ module crl_match_fill #(
     input crl_pkg::crl_level_t                      level_i,
     input logic                [crl_pkg::SlotW-1:0] next_i,
     input logic                [               1:0] action_i,
+    input crl_match_pkg::fill_terms_t               terms_i,
 
     output crl_pkg::crl_order_t                     row_o,
     output crl_pkg::crl_level_t                     level_o,
@@ -80,8 +81,7 @@ module crl_match_fill #(
   logic [QtyW-1:0] refill_qty;
 
   assign visible_left = visible - partial_i;
-  assign reduced_left = QtyW'(crl_match_pkg::add3(wide(visible), wide(hidden), ~wide(remaining_i),
-                                                  1'b1));
+  assign reduced_left = visible + hidden - remaining_i;
   assign refill_qty   = peak_below_hidden ? peak : hidden;
 
   // A level total changes by less than 2^33 per op, so each new total adds
@@ -133,7 +133,7 @@ module crl_match_fill #(
   assign hidden_low        = low_sum_t'(level_hidden[QtyW-1:0]);
 
   assign visible_partial = join_high(visible_high, visible_high_up, visible_high_down,
-                                     visible_low - low_sum_t'(partial_i));
+                                     terms_i.visible_partial);
   assign visible_removed = join_high(visible_high, visible_high_up, visible_high_down,
                                      visible_low - low_sum_t'(visible));
   assign visible_refill_peak = join_high(visible_high, visible_high_up, visible_high_down,
@@ -145,15 +145,13 @@ module crl_match_fill #(
                                                wide(level_visible[QtyW-1:0]), ~wide(visible),
                                                wide(hidden), 1'b1)));
   assign visible_reduced = join_high(visible_high, visible_high_up, visible_high_down,
-                                     low_sum_t'(crl_match_pkg::add3(
-                                         wide(level_visible[QtyW-1:0]), wide(hidden),
-                                         ~wide(remaining_i), 1'b1)));
+                                     terms_i.visible_remaining + low_sum_t'(hidden));
   assign hidden_refill_peak = join_high(hidden_high, hidden_high_up, hidden_high_down,
                                         hidden_low - low_sum_t'(peak));
   assign hidden_removed = join_high(hidden_high, hidden_high_up, hidden_high_down,
                                     hidden_low - low_sum_t'(hidden));
   assign hidden_reduced = join_high(hidden_high, hidden_high_up, hidden_high_down,
-                                    hidden_low - low_sum_t'(remaining_i));
+                                    terms_i.hidden_remaining);
 
   always_comb begin
     if (!refill) begin

@@ -191,6 +191,19 @@ package crl_match_pkg;
   } sum_terms_t;
 
   // --------------------------------------------------------------------------
+  // Fill terms
+  // --------------------------------------------------------------------------
+
+  // Low words of the level totals less the quantity that a fill may take,
+  // formed at c7 from the level entry and the progress, neither of which
+  // depends on the row read at c6
+  typedef struct packed {
+    logic [QtyW+1:0] visible_partial;
+    logic [QtyW+1:0] visible_remaining;
+    logic [QtyW+1:0] hidden_remaining;
+  } fill_terms_t;
+
+  // --------------------------------------------------------------------------
   // Named-op quantities
   // --------------------------------------------------------------------------
 
@@ -208,8 +221,7 @@ package crl_match_pkg;
   // Helpers
   // --------------------------------------------------------------------------
 
-  // Quantity sums of the c7 to c9 arithmetic are formed at this width and
-  // cut to the width of their use
+  // Width of a sum of three quantities with its sign
   typedef logic [QtyW+2:0] wide_qty_t;
 
   typedef struct packed {

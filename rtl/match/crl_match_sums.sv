@@ -26,10 +26,6 @@ module crl_match_sums (
   import crl_pkg::*;
   import crl_match_pkg::*;
 
-  function automatic wide_qty_t wide(input logic [QtyW-1:0] quantity);
-    return wide_qty_t'(quantity);
-  endfunction
-
   crl_ctx_t        prog;
   logic [QtyW-1:0] visible;
   logic [QtyW-1:0] hidden;
@@ -66,8 +62,7 @@ module crl_match_sums (
       ActFill: begin
         fill_remaining = terms_i.taken ? remaining - visible : '0;
         quantity_o     = terms_i.taken ? visible : partial;
-        leaves_o       = terms_i.taken ? hidden :
-                         QtyW'(add3(wide(visible), wide(hidden), ~wide(partial), 1'b1));
+        leaves_o       = terms_i.taken ? hidden : visible + hidden - partial;
       end
       ActRemove: begin
         fill_remaining = remaining;
@@ -77,7 +72,7 @@ module crl_match_sums (
       ActReduce: begin
         fill_remaining = '0;
         quantity_o     = remaining;
-        leaves_o       = QtyW'(add3(wide(visible), wide(hidden), ~wide(remaining), 1'b1));
+        leaves_o       = visible + hidden - remaining;
       end
       default: begin
         fill_remaining = '0;
@@ -91,8 +86,7 @@ module crl_match_sums (
   always_comb begin
     agg_left_o = fill_remaining;
     if (op_i.action == ActRemove && op_i.agg.stp_mode == StpDecrement) begin
-      // remaining - visible - hidden, as ~(~remaining + visible + hidden)
-      agg_left_o = QtyW'(~add3(~wide(remaining), wide(visible), wide(hidden), 1'b0));
+      agg_left_o = remaining - visible - hidden;
     end
   end
 
