@@ -431,7 +431,8 @@ c6     head order and its next link read; find-first-set result registered
        carried fill quantity registered; a named op's level differences
        registered
 c7     find-first-set result registered (more than 512 ticks); terms of the
-       c8 compares and a named op's new totals registered
+       c8 compares, a fill's level totals less its quantity and a named
+       op's new totals registered
 c8     head order and next link arrive; compares on the row, book write
        data, self-trade action, outcome written to the context; pre-scan
        terms of c9 reduced to one carry-save row
@@ -458,7 +459,13 @@ remainder, which reads nothing, so its side does not depend on the band.
 The order row and next link arrive at the start of c8 from the wrapper's
 output register. Only what the writes at c9 and the outcome need is formed
 in c8, and every c8 sum that uses the row is formed in parallel with the
-compares that select it.
+compares that select it. The level totals less the quantity that a fill
+may take (its remaining quantity, or the uncross volume left) do not
+depend on the row, so they are formed at c7 and registered. A three-term
+sum that shares a two-term part with another sum is written as one
+full-adder row and one carry chain (``add3`` in ``crl_match_pkg``), because
+synthesis otherwise forms the shared part once and puts a second carry
+chain after it.
 The remaining quantity is compared with the head order's visible quantity,
 and for a decrement with its visible plus hidden quantity as one carry-save
 sum, and the new quantities are then chosen among the candidate sums. A
