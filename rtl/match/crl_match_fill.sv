@@ -109,58 +109,65 @@ module crl_match_fill #(
   high_t      hidden_high_down;
   low_sum_t   visible_low;
   low_sum_t   hidden_low;
-  level_qty_t level_visible;
-  level_qty_t level_hidden;
-  level_qty_t visible_partial;
-  level_qty_t visible_taken;
-  level_qty_t visible_refill_peak;
-  level_qty_t visible_refill_hidden;
-  level_qty_t visible_removed;
-  level_qty_t visible_reduced;
-  level_qty_t hidden_refill_peak;
-  level_qty_t hidden_removed;
-  level_qty_t hidden_reduced;
+  low_sum_t   visible_removed;
+  low_sum_t   visible_refill_peak;
+  low_sum_t   visible_refill_hidden;
+  low_sum_t   visible_reduced;
+  low_sum_t   hidden_refill_peak;
+  low_sum_t   hidden_removed;
 
-  assign level_visible     = level_i.visible;
-  assign level_hidden      = level_i.hidden;
-  assign visible_high      = level_visible[LevelQtyW-1:QtyW];
+  assign visible_high      = level_i.visible[LevelQtyW-1:QtyW];
   assign visible_high_up   = visible_high + high_t'(1);
   assign visible_high_down = visible_high - high_t'(1);
-  assign hidden_high       = level_hidden[LevelQtyW-1:QtyW];
+  assign hidden_high       = level_i.hidden[LevelQtyW-1:QtyW];
   assign hidden_high_up    = hidden_high + high_t'(1);
   assign hidden_high_down  = hidden_high - high_t'(1);
-  assign visible_low       = low_sum_t'(level_visible[QtyW-1:0]);
-  assign hidden_low        = low_sum_t'(level_hidden[QtyW-1:0]);
+  assign visible_low       = low_sum_t'(level_i.visible[QtyW-1:0]);
+  assign hidden_low        = low_sum_t'(level_i.hidden[QtyW-1:0]);
 
-  assign visible_partial = join_high(visible_high, visible_high_up, visible_high_down,
-                                     terms_i.visible_partial);
-  assign visible_removed = join_high(visible_high, visible_high_up, visible_high_down,
-                                     visible_low - low_sum_t'(visible));
-  assign visible_refill_peak = join_high(visible_high, visible_high_up, visible_high_down,
-                                         low_sum_t'(crl_match_pkg::add3(
-                                             wide(level_visible[QtyW-1:0]), ~wide(visible),
-                                             wide(peak), 1'b1)));
-  assign visible_refill_hidden = join_high(visible_high, visible_high_up, visible_high_down,
-                                           low_sum_t'(crl_match_pkg::add3(
-                                               wide(level_visible[QtyW-1:0]), ~wide(visible),
-                                               wide(hidden), 1'b1)));
-  assign visible_reduced = join_high(visible_high, visible_high_up, visible_high_down,
-                                     terms_i.visible_remaining + low_sum_t'(hidden));
-  assign hidden_refill_peak = join_high(hidden_high, hidden_high_up, hidden_high_down,
-                                        hidden_low - low_sum_t'(peak));
-  assign hidden_removed = join_high(hidden_high, hidden_high_up, hidden_high_down,
-                                    hidden_low - low_sum_t'(hidden));
-  assign hidden_reduced = join_high(hidden_high, hidden_high_up, hidden_high_down,
-                                    terms_i.hidden_remaining);
+  assign visible_removed       = visible_low - low_sum_t'(visible);
+  assign visible_refill_peak   = low_sum_t'(crl_match_pkg::add3(
+      wide(level_i.visible[QtyW-1:0]), ~wide(visible), wide(peak), 1'b1));
+  assign visible_refill_hidden = low_sum_t'(crl_match_pkg::add3(
+      wide(level_i.visible[QtyW-1:0]), ~wide(visible), wide(hidden), 1'b1));
+  assign visible_reduced       = terms_i.visible_remaining + low_sum_t'(hidden);
+  assign hidden_refill_peak    = hidden_low - low_sum_t'(peak);
+  assign hidden_removed        = hidden_low - low_sum_t'(hidden);
+
+  // The low words are chosen first, so that each total passes one carry
+  // select after its sums. An unchanged total is its own low word with no
+  // carry.
+  low_sum_t visible_new;
+  low_sum_t hidden_new;
 
   always_comb begin
-    if (!refill) begin
-      visible_taken = visible_removed;
-    end else if (peak_below_hidden) begin
-      visible_taken = visible_refill_peak;
-    end else begin
-      visible_taken = visible_refill_hidden;
-    end
+    visible_new = visible_low;
+    hidden_new  = hidden_low;
+    unique case (action_i)
+      ActFill: begin
+        if (!taken) begin
+          visible_new = terms_i.visible_partial;
+        end else if (!refill) begin
+          visible_new = visible_removed;
+        end else if (peak_below_hidden) begin
+          visible_new = visible_refill_peak;
+        end else begin
+          visible_new = visible_refill_hidden;
+        end
+        if (refill) begin
+          hidden_new = peak_below_hidden ? hidden_refill_peak : hidden_removed;
+        end
+      end
+      ActRemove: begin
+        visible_new = visible_removed;
+        hidden_new  = hidden_removed;
+      end
+      ActReduce: begin
+        visible_new = reduce_in_hidden ? visible_low : visible_reduced;
+        hidden_new  = reduce_in_hidden ? terms_i.hidden_remaining : hidden_removed;
+      end
+      default: ;
+    endcase
   end
 
   // --------------------------------------------------------------------------
@@ -193,24 +200,9 @@ module crl_match_fill #(
   // A refilled order moves to the tail, so the head advances whenever the
   // order leaves the front of the queue.
   always_comb begin
-    level_o = level_i;
-    unique case (action_i)
-      ActFill: begin
-        level_o.visible = taken ? visible_taken : visible_partial;
-        if (refill) begin
-          level_o.hidden = peak_below_hidden ? hidden_refill_peak : hidden_removed;
-        end
-      end
-      ActRemove: begin
-        level_o.visible = visible_removed;
-        level_o.hidden  = hidden_removed;
-      end
-      ActReduce: begin
-        level_o.visible = reduce_in_hidden ? level_visible : visible_reduced;
-        level_o.hidden  = reduce_in_hidden ? hidden_reduced : hidden_removed;
-      end
-      default: level_o = level_i;
-    endcase
+    level_o         = level_i;
+    level_o.visible = join_high(visible_high, visible_high_up, visible_high_down, visible_new);
+    level_o.hidden  = join_high(hidden_high, hidden_high_up, hidden_high_down, hidden_new);
     if (removed) begin
       level_o.count = level_i.count - LevelCountW'(1);
     end
