@@ -471,7 +471,9 @@ and for a decrement with its visible plus hidden quantity as one carry-save
 sum, and the new quantities are then chosen among the candidate sums. A
 level total changes by less than 2^33 in one op, so the change is added to
 its low 32 bits and the high bits are taken from the old value, its
-increment or its decrement (a carry-select split). The outcome takes three
+increment or its decrement (a carry-select split). A fill chooses among
+the low words of its candidate totals first, so each total passes one
+carry select after its sums. The outcome takes three
 flags from the compares (remaining quantity used up, uncross volume used
 up, pre-scan sum reached) instead of testing the written sums.
 
