@@ -190,8 +190,19 @@ module crl_match_exec #(
   assign fill_terms7.hidden_remaining  = low_sum_t'(op7_i.level.hidden[QtyW-1:0]) -
                                          low_sum_t'(prog7.remaining);
 
+  // The high parts that a carry select may take are registered, because
+  // synthesis otherwise shares one incrementer between them and places it
+  // after the late select
+  level_highs_t highs7;
+
+  assign highs7.visible_up   = op7_i.level.visible[LevelQtyW-1:QtyW] + high_t'(1);
+  assign highs7.visible_down = op7_i.level.visible[LevelQtyW-1:QtyW] - high_t'(1);
+  assign highs7.hidden_up    = op7_i.level.hidden[LevelQtyW-1:QtyW] + high_t'(1);
+  assign highs7.hidden_down  = op7_i.level.hidden[LevelQtyW-1:QtyW] - high_t'(1);
+
   crl_ctx_t        prog_q;
   fill_terms_t     fill_terms_q;
+  level_highs_t    highs_q;
   logic            row_read_q;
   logic            by_order_q;
   logic            hidden_counts_q;
@@ -213,6 +224,7 @@ module crl_match_exec #(
   always_ff @(posedge clk_i) begin
     prog_q          <= prog7;
     fill_terms_q    <= fill_terms7;
+    highs_q         <= highs7;
     by_order_q      <= by_order7;
     hidden_counts_q <= hidden_counts7;
     count_q         <= count7;
@@ -388,6 +400,7 @@ module crl_match_exec #(
       .prog_i        (prog_q),
       .named_i       (named_q),
       .fill_terms_i  (fill_terms_q),
+      .highs_i       (highs_q),
       .head_row_i    (row8),
       .next_i        (next_rdata_i),
       .bits_i        (bits_i),
@@ -505,6 +518,14 @@ module crl_match_exec #(
                                         low_sum_t'(prog_q.remaining) &&
       fill_terms_q.hidden_remaining == low_sum_t'(op_i.level.hidden[QtyW-1:0]) -
                                        low_sum_t'(prog_q.remaining));
+
+  a_highs :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      op_i.valid |->
+      highs_q.visible_up == op_i.level.visible[LevelQtyW-1:QtyW] + high_t'(1) &&
+      highs_q.visible_down == op_i.level.visible[LevelQtyW-1:QtyW] - high_t'(1) &&
+      highs_q.hidden_up == op_i.level.hidden[LevelQtyW-1:QtyW] + high_t'(1) &&
+      highs_q.hidden_down == op_i.level.hidden[LevelQtyW-1:QtyW] - high_t'(1));
 
   a_prog_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

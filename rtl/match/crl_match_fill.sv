@@ -13,6 +13,7 @@ module crl_match_fill #(
     input logic                [crl_pkg::SlotW-1:0] next_i,
     input logic                [               1:0] action_i,
     input crl_match_pkg::fill_terms_t               terms_i,
+    input crl_match_pkg::level_highs_t              highs_i,
 
     output crl_pkg::crl_order_t                     row_o,
     output crl_pkg::crl_level_t                     level_o,
@@ -117,11 +118,11 @@ module crl_match_fill #(
   low_sum_t   hidden_removed;
 
   assign visible_high      = level_i.visible[LevelQtyW-1:QtyW];
-  assign visible_high_up   = visible_high + high_t'(1);
-  assign visible_high_down = visible_high - high_t'(1);
+  assign visible_high_up   = highs_i.visible_up;
+  assign visible_high_down = highs_i.visible_down;
   assign hidden_high       = level_i.hidden[LevelQtyW-1:QtyW];
-  assign hidden_high_up    = hidden_high + high_t'(1);
-  assign hidden_high_down  = hidden_high - high_t'(1);
+  assign hidden_high_up    = highs_i.hidden_up;
+  assign hidden_high_down  = highs_i.hidden_down;
   assign visible_low       = low_sum_t'(level_i.visible[QtyW-1:0]);
   assign hidden_low        = low_sum_t'(level_i.hidden[QtyW-1:0]);
 

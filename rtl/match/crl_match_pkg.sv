@@ -191,6 +191,19 @@ package crl_match_pkg;
   } sum_terms_t;
 
   // --------------------------------------------------------------------------
+  // High parts of the level totals
+  // --------------------------------------------------------------------------
+
+  // The incremented and decremented high parts of both level totals, formed
+  // at c7 for the carry selects of c8
+  typedef struct packed {
+    logic [LevelQtyW-QtyW-1:0] visible_up;
+    logic [LevelQtyW-QtyW-1:0] visible_down;
+    logic [LevelQtyW-QtyW-1:0] hidden_up;
+    logic [LevelQtyW-QtyW-1:0] hidden_down;
+  } level_highs_t;
+
+  // --------------------------------------------------------------------------
   // Fill terms
   // --------------------------------------------------------------------------
 

@@ -10,6 +10,7 @@ module crl_match_write #(
     input crl_pkg::crl_ctx_t                        prog_i,
     input crl_match_pkg::named_sums_t               named_i,
     input crl_match_pkg::fill_terms_t               fill_terms_i,
+    input crl_match_pkg::level_highs_t              highs_i,
     input crl_pkg::crl_order_t                      head_row_i,
     input logic                [crl_pkg::SlotW-1:0] next_i,
     input logic                [  Cfg.NumTicks-1:0] bits_i,
@@ -86,6 +87,7 @@ module crl_match_write #(
       .next_i        (next6),
       .action_i      (op6.action),
       .terms_i       (fill_terms_i),
+      .highs_i       (highs_i),
       .row_o         (fill_row),
       .level_o       (fill_level),
       .taken_o       (fill_taken),
@@ -143,11 +145,11 @@ module crl_match_write #(
   low_sum_t hidden_low6;
 
   assign visible_high6.same = op6.level.visible[LevelQtyW-1:QtyW];
-  assign visible_high6.up   = visible_high6.same + high_t'(1);
-  assign visible_high6.down = visible_high6.same - high_t'(1);
+  assign visible_high6.up   = highs_i.visible_up;
+  assign visible_high6.down = highs_i.visible_down;
   assign hidden_high6.same  = op6.level.hidden[LevelQtyW-1:QtyW];
-  assign hidden_high6.up    = hidden_high6.same + high_t'(1);
-  assign hidden_high6.down  = hidden_high6.same - high_t'(1);
+  assign hidden_high6.up    = highs_i.hidden_up;
+  assign hidden_high6.down  = highs_i.hidden_down;
   assign visible_low6       = low_sum_t'(op6.level.visible[QtyW-1:0]);
   assign hidden_low6        = low_sum_t'(op6.level.hidden[QtyW-1:0]);
 
