@@ -431,8 +431,9 @@ c6     head order and its next link read; find-first-set result registered
        carried fill quantity registered; a named op's level differences
        registered
 c7     find-first-set result registered (more than 512 ticks); terms of the
-       c8 compares, a fill's level totals less its quantity and a named
-       op's new totals registered
+       c8 compares, a fill's level totals less its quantity, the high parts
+       of the level totals plus and minus one and a named op's new totals
+       registered
 c8     head order and next link arrive; compares on the row, book write
        data, self-trade action, outcome written to the context; pre-scan
        terms of c9 reduced to one carry-save row
@@ -471,7 +472,9 @@ and for a decrement with its visible plus hidden quantity as one carry-save
 sum, and the new quantities are then chosen among the candidate sums. A
 level total changes by less than 2^33 in one op, so the change is added to
 its low 32 bits and the high bits are taken from the old value, its
-increment or its decrement (a carry-select split). A fill chooses among
+increment or its decrement (a carry-select split). The increment and the
+decrement are formed at c7 and registered, so that synthesis cannot share
+one incrementer between them behind the late select. A fill chooses among
 the low words of its candidate totals first, so each total passes one
 carry select after its sums. The outcome takes three
 flags from the compares (remaining quantity used up, uncross volume used
