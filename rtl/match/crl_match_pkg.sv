@@ -184,15 +184,83 @@ package crl_match_pkg;
     logic            refill;
     logic            done;
     logic            scan_reached;
-    logic [QtyW-1:0] scan_base;
-    logic [QtyW-1:0] scan_visible;
-    logic [QtyW-1:0] scan_hidden;
+    logic [QtyW-1:0] scan_save;
+    logic [QtyW-1:0] scan_carry;
     logic [QtyW-1:0] scan_count;
+    logic [QtyW-1:0] reduced;
   } sum_terms_t;
+
+  // --------------------------------------------------------------------------
+  // High parts of the level totals
+  // --------------------------------------------------------------------------
+
+  // The incremented and decremented high parts of both level totals, formed
+  // at c7 for the carry selects of c8
+  typedef struct packed {
+    logic [LevelQtyW-QtyW-1:0] visible_up;
+    logic [LevelQtyW-QtyW-1:0] visible_down;
+    logic [LevelQtyW-QtyW-1:0] hidden_up;
+    logic [LevelQtyW-QtyW-1:0] hidden_down;
+  } level_highs_t;
+
+  // --------------------------------------------------------------------------
+  // Fill terms
+  // --------------------------------------------------------------------------
+
+  // Low words of the level totals less the quantity that a fill may take,
+  // formed at c7 from the level entry and the progress, neither of which
+  // depends on the row read at c6
+  typedef struct packed {
+    logic [QtyW+1:0] visible_partial;
+    logic [QtyW+1:0] visible_remaining;
+    logic [QtyW+1:0] hidden_remaining;
+  } fill_terms_t;
+
+  // --------------------------------------------------------------------------
+  // Named-op quantities
+  // --------------------------------------------------------------------------
+
+  // New level totals and order quantities of a cancel, reduce or walk cancel,
+  // formed at c7 from the row that the op carries since c2
+  typedef struct packed {
+    logic [LevelQtyW-1:0] level_visible;
+    logic [LevelQtyW-1:0] level_hidden;
+    logic [QtyW-1:0]      row_visible;
+    logic [QtyW-1:0]      row_hidden;
+    logic [QtyW-1:0]      reduced;
+  } named_sums_t;
 
   // --------------------------------------------------------------------------
   // Helpers
   // --------------------------------------------------------------------------
+
+  // Width of a sum of three quantities with its sign
+  typedef logic [QtyW+2:0] wide_qty_t;
+
+  typedef struct packed {
+    wide_qty_t save;
+    wide_qty_t carry;
+  } carry_save_t;
+
+  // One full-adder row. The carry vector is shifted up one place, and its
+  // free low bit takes carry_in, which is the +1 of a subtract.
+  function automatic carry_save_t add_row(input wide_qty_t a, input wide_qty_t b,
+                                          input wide_qty_t c, input logic carry_in);
+    carry_save_t row;
+    row.save  = a ^ b ^ c;
+    row.carry = (((a & b) | (a & c) | (b & c)) << 1) | wide_qty_t'(carry_in);
+    return row;
+  endfunction
+
+  // A three-term sum is written as one adder row and one carry chain. Left
+  // as a - b + c, synthesis shares a - b with other sums and puts two carry
+  // chains in series.
+  function automatic wide_qty_t add3(input wide_qty_t a, input wide_qty_t b, input wide_qty_t c,
+                                     input logic carry_in);
+    carry_save_t row;
+    row = add_row(a, b, c, carry_in);
+    return row.save + row.carry;
+  endfunction
 
   function automatic logic crosses(input crl_side_e side, input logic [TickW-1:0] tick,
                                    input logic [TickW-1:0] limit);
