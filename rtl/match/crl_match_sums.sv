@@ -101,6 +101,16 @@ module crl_match_sums (
 
   assign scan_total = terms_i.scan_save + terms_i.scan_carry;
 
+  // The hidden quantity carried to the level end saturates, because the
+  // hidden orders of one level can hold more than 2^32 and any carried sum
+  // of 2^32 - 1 or more already reaches the needed quantity.
+  logic [QtyW:0]   carried_sum;
+  logic [QtyW-1:0] carried_hidden;
+
+  assign carried_sum    = (QtyW + 1)'(op_i.at_head ? '0 : prog.filled) +
+                          (QtyW + 1)'(op_i.own ? '0 : hidden);
+  assign carried_hidden = carried_sum[QtyW] ? '1 : carried_sum[QtyW-1:0];
+
   always_comb begin
     remaining_o  = prog.remaining;
     filled_o     = prog.filled;
@@ -117,7 +127,7 @@ module crl_match_sums (
       end
       OpScan: begin
         scan_sum_o = terms_i.scan_reached ? op_i.agg.needed : scan_total;
-        filled_o   = (op_i.at_head ? '0 : prog.filled) + (op_i.own ? '0 : hidden);
+        filled_o   = carried_hidden;
         count_o    = terms_i.scan_count - QtyW'(1);
       end
       OpCross: begin
