@@ -211,11 +211,12 @@ module tb_top;
   `include "tb_top_cover.svh"
   `include "tb_top_soak.svh"
   `include "tb_top_sess.svh"
-  `include "tb_top_exec.svh"
 
-  // The probes run at the small and default builds only, and are left out
-  // of the other builds because they double the C++ compile time.
+  // The probes and the execute-stage edge tests run at the small and default
+  // builds only, and are left out of the other builds because they double
+  // the C++ compile time.
 `ifdef CRL_TB_PROBES
+  `include "tb_top_exec.svh"
   `include "tb_top_probe_book.svh"
   `include "tb_top_probe_link.svh"
 `endif
@@ -241,8 +242,8 @@ module tb_top;
     if (cover_test(test_name)) cover_run(env, test_name, seed);
     else if (soak_test(test_name)) soak_run(env, test_name, seed);
     else if (sess_test(test_name)) sess_run(env, test_name, seed);
-    else if (exec_test(test_name)) exec_run(env, test_name, seed);
 `ifdef CRL_TB_PROBES
+    else if (exec_test(test_name)) exec_run(env, test_name, seed);
     else if (probe_book_test(test_name)) probe_book_run(env, test_name, seed);
     else if (probe_link_test(test_name)) probe_link_run(env, test_name, seed);
 `endif

@@ -40,7 +40,10 @@ against its reference model.
   journal record, token-bucket throttles, heartbeats, a future-timestamp bound,
   and session-down with cancel-on-disconnect, also for a failed port and a
   port idle past its bound. Every disconnect enters the sequenced stream, as
-  a session mass cancel or a session-down message.
+  a session mass cancel or a session-down message. A disconnect carries its
+  session's port and waits only for room in that port's queue, so traffic
+  on other ports never holds it, and a new definition of the session drops
+  a disconnect that is still waiting.
 - Fair sequencer: watermarks, skew window 0 to 10 us, late frames raised and
   flagged, rotating tie rank, pipelined merge tree, global sequence number.
 - Front pipeline: tick and lot conversion without a divider, quantity limits,
@@ -57,8 +60,12 @@ against its reference model.
   entries and bitmap rows read with two cycles of latency in every build,
   every RAM access at a fixed offset from issue, continuation and
   speculative continuation, bypasses by address, credits, park and resume.
-  A c7 stage prepares the pre-scan and level terms, the c8 stage forms the
-  book write data and the outcome, and a c9 stage the progress sums and the
+  Stages c5 to c7 register every term of the c8 arithmetic that does not
+  need the order row read at c6 (the progress, level counts, pre-scan
+  terms, a named op's sums, a fill's level totals less its quantity and the
+  high parts of the level totals), the c8 stage forms the book write data
+  and the outcome and selects between the row read and the row the op
+  carries after its arithmetic, and a c9 stage the progress sums and the
   result record. The slot choice is prepared in the cycle before each pick
   for both possible reorder buffer heads. Every address, request and write
   data of the core's RAM ports leaves a register loaded one cycle ahead.
