@@ -456,7 +456,10 @@ List                   Content
                        default and lean builds, heavy result stalls, directed cases,
                        link read rules asserted (``book_link_rules``), the c7 terms
                        (``book_core_*``), the early slot choice (``book_sched_cases``),
-                       the session-list next-link bypass (``book_session_next_bypass``)
+                       the session-list next-link bypass (``book_session_next_bypass``,
+                       and ``book_session_cancel_pairs_long``, which prints per round
+                       whether it made the bypass), level totals across 2^32 after
+                       reduces, cancels and a walk (``book_core_named_wide``)
                        and books kept uncrossed outside call (``book_state_cross``)
 ``journal.list``       reorder buffer, journal writer and replay reader with 1, 16 and 32
                        messages in flight
@@ -466,7 +469,14 @@ List                   Content
                        traffic, journal faults and reset with replay
                        (``dv/top/tb_top_soak.svh``), a session defined again
                        while retire is stalled, and instrument definitions over
-                       resting and emptied books (section 6.6)
+                       resting and emptied books (section 6.6), and the edge tests of
+                       the execute stage (``top_exec_*``, small and default builds):
+                       aggressors one unit either side of the head's visible
+                       quantity, exact iceberg refills, decrement self-trade at
+                       the equality, self-trade in mid-sweep, FOK and minimum
+                       quantity at exactly the quantity available, uncross volume
+                       ending on an order, level totals across 2^32 and a seeded
+                       random test aimed at book edges
 ``core.list``          directed uncross and wide-level tests, an uncross behind a sweep,
                        books whose uncross needs all four running sums, the mass
                        cancel rate over lone icebergs, the auction rate checks,
@@ -486,7 +496,8 @@ List                   Content
                        build
 ``probe_link.list``    probes of token buckets, the idle bound, failed ports,
                        disconnect walks, a lagging ring, skew writes, the full
-                       mailbox, session state after replay and bursts on every port,
+                       mailbox, session state after replay, bursts on every port and
+                       disconnects beside flooded and held port queues,
                        black-box except for the times at which a disconnect enters
                        ingress and a message leaves the sequencer, which the
                        disconnect placement checks read inside the engine
