@@ -170,24 +170,7 @@ count_cells "cells after repair"
 
 # Endpoints are flop data pins and macro inputs, so rst_ni, which has no
 # buffer tree before placement, is not timed.
-proc cell_of { pin } {
-  set name [get_full_name $pin]
-  return [string range $name 0 [expr { [string last "/" $name] - 1 }]]
-}
-
-# Cells between the start point and the end point
-proc depth_of { path_end } {
-  set start_cell [cell_of [get_property $path_end startpoint]]
-  set cells {}
-  foreach point [get_property $path_end points] {
-    set pin [get_property $point pin]
-    set cell [cell_of $pin]
-    if { [get_property $pin direction] == "output" && $cell != "" && $cell != $start_cell } {
-      lappend cells $cell
-    }
-  }
-  return [llength [lsort -unique $cells]]
-}
+source [file join [file dirname [info script]] crl_path_depth.tcl]
 
 set macro_inputs [get_pins -quiet -of_objects [get_cells -filter "is_memory == 1" *] \
                     -filter "direction == input"]

@@ -108,24 +108,7 @@ puts $report [format "%-10s %9d" max_fanout [sta::max_fanout_violation_count]]
 # Setup by start and end
 # ----------------------------------------------------------------------------
 
-proc cell_of { pin } {
-  set name [get_full_name $pin]
-  return [string range $name 0 [expr { [string last "/" $name] - 1 }]]
-}
-
-# Cells between the start point and the end point
-proc depth_of { path_end } {
-  set start_cell [cell_of [get_property $path_end startpoint]]
-  set cells {}
-  foreach point [get_property $path_end points] {
-    set pin [get_property $point pin]
-    set cell [cell_of $pin]
-    if { [get_property $pin direction] == "output" && $cell != "" && $cell != $start_cell } {
-      lappend cells $cell
-    }
-  }
-  return [llength [lsort -unique $cells]]
-}
+source [file join [file dirname [info script]] crl_path_depth.tcl]
 
 # Register endpoints are flop data pins and macro inputs, as in the
 # full-size report. The unit's outputs carry the constraint file's output
