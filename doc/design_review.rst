@@ -1109,3 +1109,98 @@ taking one would leave no room for the disconnect.
      - Corella-ME Interface, section 3.1, lists the condition.
      - document only
      - fixed in the interface
+
+10 Execute Stage Timing
+=======================
+
+The full-size synthesis of release 1.0 failed in the matching core at
+-168 ps. The path was traced on a unit run of the flow's own synthesis
+step that keeps the core's submodules: it starts at the row-read flag of
+the execute stage (``u_exec.row_read_q``), which selects the order row read
+from the RAM over the row the op carries, and ends at the c8-to-c9 stage
+register (``op_q[9].level.hidden[34]``, which the report named through an
+alias as ``op_q[10]``). In between lie the row select, the reduce sum of
+a named op (level hidden less row hidden plus message quantity less row
+visible) built as two 34-bit adders in series, the carry select of the
+level total's high part, and the write-data selects, 36 logic levels
+before mapping. The next worst path between registers had the same shape
+in the fill datapath without the row select. The change moves every term
+that does not need the RAM row to c5 to c7 and registers it, selects
+between the RAM row and the carried row after the arithmetic, and leaves
+one carry chain in each c8 and c9 sum. No RAM offset, issue slot or
+latency moves. A reviewer with the RTL diff worked the context writes of
+the op 4 cycles ahead, drops, continuations, resumed messages, the level
+bypass at c5, the row source of every op kind and the widths of every
+compare, and found no fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 36 8 31 14 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - M1
+     - ``make synth`` at full size failed in match at -168 ps over 40
+       endpoints on the path above, and the small corner at -41 ps.
+     - high
+     - A named op's sums are formed at c6 and c7 from the carried row and
+       the message quantity registered at c5. The progress, level count
+       and pre-scan choices are registered at c6, and a fill's level totals
+       less its quantity and the high parts of the level totals plus and
+       minus one at c7. At c8 a fill chooses its low words before one carry
+       select per total, and the c9 sums are single adders.
+     - ``make synth``, ``syn/run synth small``, ``syn/run synth min``,
+       book_core_named_wide(_default), every book test and the top-level
+       rate, latency and random tests
+     - fixed. ``make synth`` gives +217.1 ps in match on this RTL, and
+       the small corner and the minimum-range build gave +192 ps and
+       +188 ps on an earlier state of the change
+   * - M2
+     - ``syn/run unit match`` mapped the unit with its own Yosys script and
+       passed at +103.6 ps while ``make synth`` failed at -168 ps, so the
+       tool used to iterate did not predict the sign-off run.
+     - medium
+     - The unit run now uses the flow's own synthesis step with the
+       settings of the full run, and reports register paths, port paths
+       and every pin of the worst paths. On unchanged RTL it still differs
+       from the full run by 58 to 254 ps, because Yosys and ABC map the
+       same module differently when it is read alone. A cut of the core
+       from the full netlist timed alone agrees with the full run within
+       3 ps, so the difference lies in the mapping.
+     - ``syn/run unit match`` at the default, small and minimum-range
+       builds beside ``make synth``, README "Measured results"
+     - measured, not removed
+   * - M3
+     - An FOK sell of 0xFFFE0001 against one bid level of 0x1_7FFF_7FFF,
+       of which 0x1_561E_A9E0 is hidden, with no own-group order, was
+       rejected in the cancel-aggressor, cancel-both and decrement modes.
+       The pre-scan by order carries hidden quantity to the level end in a
+       32-bit sum, which wrapped.
+     - medium
+     - The carried sum saturates at 2^32 - 1, which already reaches any
+       needed quantity.
+     - top_exec_prescan_wide_level(_default), which failed before the fix
+     - covered, passes
+   * - L4
+     - The report unit's layout failed hold at the write-data pins of its
+       fakeregfile macro (-6.7 ps WC, -22.2 ps BC). Hold repair found
+       nothing to fix before routing (+4.4 ps at clock tree synthesis) and
+       routing took about 30 ps from those pins.
+     - medium
+     - The flow repairs hold to 40 ps above zero (``HOLD_SLACK_MARGIN`` in
+       syn/crl_pnr.mk).
+     - ``syn/run pnr report``
+     - covered, passes. BC hold is +6.4 ps at that pin
+   * - M4
+     - The control unit's APB read data leaves ``u_regs.read_data_q``
+       through 22 cells to the engine's ``apb_rsp_o``, which has +27 ps
+       in ``make synth`` and +29.0 ps after routing the unit alone.
+     - minor
+     - No change yet. The figure is positive, and the read mux belongs
+       before the register.
+     - ``make synth`` (port paths), ``syn/run unit control``
+     - not changed

@@ -6,8 +6,10 @@ timestamped gateway ports are merged by a fair sequencer, orders are matched
 in per-instrument price ladders backed by a 65,536-order pool, and every input
 and result is written to a journal ring in host memory.
 
-This is release 1.0. Every feature below works at the top level, and the
-timing at 533 MHz is not yet closed at full size (see Known issues).
+This is release 1.0 with the work that followed it. Every feature below
+works at the top level, and `make synth` meets 533 MHz at full size. Six
+units of the minimum-range build are laid out (see Measured results and
+Known issues).
 
 ## Block diagram
 
@@ -135,113 +137,122 @@ with the OpenROAD flow's Yosys step on ASAP7, with the twelve units kept as
 modules, and then times the netlist with its own OpenROAD script: it counts
 cells per unit, buffers the high-fanout nets with
 `repair_design -pre_placement`, and reports the worst setup slack per unit on
-data pins and macro inputs at the slow corner, at 1,876 ps. No cell is
-placed, so wires have zero length. Its last run was made on this release's
-RTL before the instrument definition rule, whose risk count tables and
-formatter change it does not contain (`syn/run unit risk` gives +233.6 ps
-and `syn/run unit report` +13.9 ps with them). Synthesis took 41 min
-(2.7 GB peak) and the timing script 22 min (6.7 GB peak), beside other
-builds. It ended with 1,066,731 cells after synthesis, 145,019 buffers
-added by the repair and 1,633 fakeram and fakeregfile macros of
-3,553,266 um2, with no slew, capacitance or fanout violation left, and
-`make synth` failed on the negative slack of the matching core. The arrays
-over 4,096 bits in flops are the reorder buffer's stored results (9,088
-bits) and the core's stage register (7,752 bits).
+data pins and macro inputs at the slow corner, at 1,876 ps. It also gives
+each unit's worst register-to-register path and its worst path that
+crosses the unit's boundary (port paths, which include the paths to and
+from the engine's own ports). No cell is placed, so wires have zero length.
+Its last run was made on this version's RTL. Synthesis took 37 min
+(2.7 GB peak) beside a CI run and the timing script 10 min (8.9 GB peak).
+It ended with 1,073,993 cells after synthesis, 145,060 buffers added by the
+repair and 1,637 fakeram and fakeregfile macros of 3,554,390 um2, with no
+slew, capacitance or fanout violation left, and every unit met the clock.
+The matching core has +217.1 ps, past the tenth of the period (+188 ps)
+that it needs as an allowance for wires. Its worst path, 37 cells deep,
+runs from the remaining quantity registered for c8 (`u_exec.remaining8`)
+to the c8-to-c9 stage register. The arrays over 4,096 bits in flops are the
+reorder buffer's stored results (9,088 bits) and the core's stage register
+(7,079 bits). The table gives the cells after the repair and the worst
+setup slack per unit at the slow corner.
 
-| Unit | Cells | Area (um2) | Macros | Worst slack (ps) | Failing endpoints |
-|---|---|---|---|---|---|
-| ingress | 146,651 | 21,063 | 13 | +246 | 0 |
-| sequencer | 285,767 | 40,564 | 0 | +646 | 0 |
-| risk | 65,303 | 9,375 | 24 | +325 | 0 |
-| instrument | 5,069 | 763 | 10 | +990 | 0 |
-| dispatch | 18,830 | 2,896 | 24 | +973 | 0 |
-| match | 142,263 | 19,929 | 2 | -168 | 40 |
-| order pool | 90,031 | 9,617 | 872 | +549 | 0 |
-| ladder | 52,972 | 4,970 | 644 | +709 | 0 |
-| auction | 30,596 | 5,252 | 0 | +472 | 0 |
-| journal | 166,106 | 21,955 | 2 | +305 | 0 |
-| report | 168,075 | 22,601 | 18 | +360 | 0 |
-| control | 40,004 | 5,748 | 24 | +249 | 0 |
-| engine glue | 83 | 8 | 0 | +1,268 | 0 |
+| Unit | Cells | Area (um2) | Macros | Worst slack (ps) | Register paths (ps) | Port paths (ps) | Failing endpoints |
+|---|---|---|---|---|---|---|---|
+| ingress | 150,486 | 21,248 | 13 | +360 | +437 | +360 | 0 |
+| sequencer | 286,925 | 40,702 | 0 | +588 | +588 | +629 | 0 |
+| risk | 66,419 | 9,540 | 28 | +273 | +273 | +590 | 0 |
+| instrument | 5,247 | 781 | 10 | +923 | +1,192 | +474 | 0 |
+| dispatch | 18,733 | 2,871 | 24 | +1,015 | +1,149 | +474 | 0 |
+| match | 142,855 | 20,254 | 2 | +217 | +217 | +247 | 0 |
+| order pool | 90,046 | 9,617 | 872 | +590 | +947 | +247 | 0 |
+| ladder | 52,972 | 4,969 | 644 | +790 | +1,215 | +459 | 0 |
+| auction | 31,162 | 5,304 | 0 | +423 | +423 | +472 | 0 |
+| journal | 166,106 | 21,955 | 2 | +305 | +305 | +384 | 0 |
+| report | 167,345 | 22,565 | 18 | +477 | +895 | +477 | 0 |
+| control | 40,673 | 5,880 | 24 | +270 | +653 | +46 | 0 |
+| engine glue | 84 | 8 | 0 | +1,264 | +1,666 | +46 | 0 |
 
-The worst match path runs from the row-read flag of the execute stage
+The release 1.0 run failed in the matching core at -168 ps (small corner
+-41 ps, minimum-range build +53 ps). Its path was traced with a unit run
+that keeps the core's submodules (Corella-ME Design Review, section 10,
+row M1). It starts at the execute stage's row-read flag
 (`u_exec.row_read_q`), which selects the order row read from the RAM over
-the row the op carries, to a bit of the c10 stage register (`op_q[10]`),
-47 cells deep. The same path has +53 ps in the minimum-range build. Timed
-again there without the repair's buffers (OpenSTA on the netlist of
-`syn/run synth min`), it has +230.5 ps and runs through the flag's buffers
-and about 30 cells of adder and compare logic (XNOR, majority and XOR
-cells), whose flattened names do not say which RTL signals they compute,
-so the path has not been traced to the RTL. The run before this release, on the RTL before the
-c7 stage, the early slot choice, the registered auction context and the
-auction entry register, had failed in match at -122 ps and in auction at
--396 ps.
+the row the op carries, and ends at the c8-to-c9 stage register
+(`op_q[9].level.hidden[34]`, which the release 1.0 report named through an
+alias as `op_q[10]`). In between lie the row select, a named op's reduce
+sum (level hidden less row hidden plus message quantity less row visible)
+built as two 34-bit adders in series, the carry select of the level
+total's high part and the write-data selects, 36 logic levels before
+mapping and 44 to 47 cells after it. The next worst register path had the
+same shape in the fill datapath. The core now registers at c5 to c7 every
+term of that arithmetic that does not need the row read at c6, selects the
+row after the arithmetic, and leaves one carry chain in each c8 and c9
+sum, with no RAM offset, issue slot or latency moved.
 
-`syn/run synth min` and `syn/run synth small` ran the same steps on the
-minimum-range build and the small corner, on the same RTL as the full-size
-run. The minimum-range build passed, with synthesis in 18 min (1.3 GB peak)
-and the timing script in 4 min (2.7 GB peak). It gave 421,548 cells after
-synthesis, 465,220 after the repair and 43 fakeram and fakeregfile macros.
-The small corner gave 538,161 cells after synthesis, 594,271 after the
-repair and 77 macros (synthesis 31 min, timing 4 min, 3.3 GB peak), and
-failed in match at -41 ps over 22 endpoints on the path of the full-size
-run. Neither left a slew, capacitance or fanout violation. The table gives
-the cells after the repair and the worst setup slack per unit at the slow
-corner, for the minimum-range build and then the small corner.
+`syn/run synth small` and `syn/run synth min` ran the same steps on the
+small corner and the minimum-range build, on the RTL of an earlier state
+of this change (without the last three commits of the core's rework, the
+saturated pre-scan sum and the disconnect change), on which `make synth`
+also ran. The table gives the worst setup slack per unit of the three
+runs, with the register and port path figures of the matching core and
+control.
 
-| Unit | Cells (min) | Macros (min) | Slack (min, ps) | Cells (small) | Macros (small) | Slack (small, ps) |
-|---|---|---|---|---|---|---|
-| ingress | 45,361 | 0 | +312 | 52,854 | 9 | +360 |
-| sequencer | 49,754 | 0 | +948 | 49,854 | 0 | +727 |
-| risk | 68,734 | 8 | +333 | 69,753 | 8 | +280 |
-| instrument | 5,239 | 0 | +979 | 14,130 | 0 | +1,014 |
-| dispatch | 8,715 | 0 | +1,089 | 18,729 | 24 | +1,050 |
-| match | 106,136 | 0 | +53 | 106,030 | 0 | -41 |
-| order pool | 19,557 | 28 | +768 | 19,526 | 28 | +629 |
-| ladder | 2,132 | 3 | +1,013 | 8,404 | 4 | +1,033 |
-| auction | 29,806 | 0 | +354 | 29,912 | 0 | +335 |
-| journal | 71,470 | 2 | +466 | 165,979 | 2 | +371 |
-| report | 39,331 | 2 | +443 | 39,648 | 2 | +655 |
-| control | 18,904 | 0 | +425 | 19,371 | 0 | +304 |
-| engine glue | 81 | 0 | +1,316 | 81 | 0 | +1,303 |
+| Unit | Default (ps) | Small (ps) | Minimum-range (ps) |
+|---|---|---|---|
+| ingress | +246 | +360 | +312 |
+| sequencer | +545 | +832 | +904 |
+| risk | +357 | +293 | +293 |
+| instrument | +929 | +1,031 | +964 |
+| dispatch | +1,023 | +1,050 | +1,141 |
+| match | +225 | +192 | +188 |
+| order pool | +520 | +584 | +595 |
+| ladder | +797 | +1,041 | +1,041 |
+| auction | +362 | +376 | +372 |
+| journal | +305 | +371 | +438 |
+| report | +444 | +593 | +473 |
+| control | +249 | +304 | +425 |
+| engine glue | +1,268 | +1,309 | +1,302 |
+| match, register / port paths | +225 / +251 | +192 / +229 | +207 / +188 |
+| control, register / port paths | +624 / +27 | +762 / +51 | +755 / +76 |
 
-In both builds the worst match path is the one of the full-size run, 44
-cells deep. The run of the minimum-range build before the timing changes
-of the core, the order pool and the dispatcher had failed on match
-(-189 ps) and auction (-25 ps).
+`syn/run unit NAME [BUILD] [flat|submodules]` synthesizes one unit alone
+with the flow's own synthesis step and the settings of `make synth`, with
+the build's configuration, and times it with the same script steps. Ports
+take 40 % of the period as input and output delay, except the read data of
+the core's RAMs and find-first-set units and the reorder buffer head, which
+start at their flop with 69 ps and a flop driver, the ladder's request
+inputs, which come from the core's flops, and the auction's level entry
+inputs, which leave the core's entry register (69 ps, set by
+syn/crl_constraints.sdc, which also applies when the auction unit is laid
+out alone). It reports the worst register path, the worst paths from the
+flop-driven inputs, the other inputs and the instrument row, the worst
+output path, and every pin of the ten worst paths. `submodules` keeps the
+modules inside the unit, so that a path's cells can be read by module
+port, and maps differently. The table gives the matching core's unit runs
+beside `make synth` for the same RTL (register paths, ps). The two map the
+same module differently: a cut of the core from the netlist of
+`syn/run synth min`, timed alone with the unit script, agreed with the full
+run within 3 ps, while the unit synthesized alone differed by 58 ps. A unit
+figure is therefore an estimate with a spread of a few hundred
+picoseconds, and a change is judged by its logic levels before mapping.
 
-Units were also measured one at a time with `syn/run unit NAME`, which maps
-the unit alone with Yosys and ABC on the slow-corner Liberty and times it
-with OpenSTA. Ports take 40 % of the period as input and output delay,
-except the read data of the core's RAMs and find-first-set units and the
-reorder buffer head, which start at their flop with 69 ps and a flop
-driver, the ladder's request inputs, which come from the core's flops, and
-the auction's level entry inputs, which leave the core's entry register
-(69 ps, set by syn/crl_constraints.sdc, which also applies when the auction
-unit is laid out alone). The table gives the worst setup slack before and after the timing changes.
+| RTL | Build | `syn/run unit match` | `make synth` or `syn/run synth BUILD` |
+|---|---|---|---|
+| release 1.0 | default | +83.8 | -168 |
+| release 1.0 | small | -92.2 | -41 |
+| release 1.0 | minimum-range | -4.8 | +53 |
+| earlier state of the change | default | +156.7 | +225 |
+| this version | default | +298.5 | +217.1 |
+| this version | small | +250.8 | not run on this RTL |
+| this version | minimum-range | +186.4 | not run on this RTL |
 
-| Unit | Before (ps) | After (ps) |
-|---|---|---|
-| ingress | -187.9 | +187.6 |
-| journal | -224.6 | +69.5 |
-| control | -107.0 | +133.2 |
-| risk | +100.9 | +154.6 |
-| crl_mul32 (four stages) | -168.9 | +84.3 |
-| dispatch | +324.0 | +613.6 |
-| ladder | not measured | +726.2 |
-| match | -487.8 | +103.6 |
-| auction | -183.0 | +265.8 |
-
-On this release `syn/run unit match` gives +238.3 ps between registers,
-+273.5 ps from the RAM read-data flops, +238.6 ps from the instrument row
-read data (at 40 %), +195.9 ps to `issue_ready_o` and +190.5 ps to the
-session-list read request (both from inputs at 40 %), and +103.6 ps from
-the other inputs at 40 % (`result_stall_i` into the scheduler's
-contexts), and passes. A run of the RTL before the auction entry register
-gave +45.4 ps on the same path, and, before the reorder buffer head was
-timed from its flop, -63.2 ps from that port at the 40 % budget. The
-mapping moves by tens to hundreds of picoseconds from run to run at this
-logic depth, so these margins are thin.
+The unit script of release 1.0 mapped each unit with its own Yosys and
+ABC calls and a Kogge-Stone adder map, and gave +103.6 ps for match where
+`make synth` gave -168 ps. It was replaced, and its table of unit figures
+before and after the timing changes of release 1.0 (match -487.8 and
++103.6 ps, auction -183.0 and +265.8 ps, ingress -187.9 and +187.6 ps,
+journal -224.6 and +69.5 ps, control -107.0 and +133.2 ps, risk +100.9 and
++154.6 ps, the four-stage 32x32 multiply -168.9 and +84.3 ps, dispatch
++324.0 and +613.6 ps, ladder +726.2 ps after) cannot be reproduced with the
+new script.
 
 ## Running the checks
 
@@ -299,12 +310,13 @@ into the small and default top-level builds only, and those two builds
 are compiled file by file, because Verilator would otherwise join their
 test tasks with the model code at -O1. Five builds whose data adds nothing
 to the coverage figures are compiled without counters. A clean-clone run
-of `.ci/run` with an empty HOME on an 8-core machine, beside two syntheses
-of the OpenROAD flow, ended with `573 passed, 0 failed` in 18 min 9 s of
-wall time and 117 CPU-minutes (CPU seconds: lint 48, test 5,403, coverage
-6, elab 278, mutants-ci 675, formal 631). In that run `make coverage`
-measured 99.6 % of lines (2,739 of 2,749) and 98.9 % of branches (1,284 of
-1,298) over the default and lean builds, with all 200 cover points hit.
+of `.ci/run` with an empty HOME on an 8-core machine, beside a full-size
+synthesis of the OpenROAD flow, ended with `603 passed, 0 failed` in
+15 min 12 s of wall time and 86 CPU-minutes (CPU seconds: lint 31, test
+4,151, coverage 4, elab 156, mutants-ci 469, formal 377). In that run
+`make coverage` measured 99.6 % of lines (2,799 of 2,809) and 98.9 % of
+branches (1,304 of 1,318) over the default and lean builds, with all 200
+cover points hit.
 
 Outside CI: `make model` runs the two Murphi protocol models (needs rumur),
 `make mutants` runs and records every row of the mutant table, and
@@ -329,7 +341,13 @@ the ladder and the instrument unit on 2 cores, the dispatcher and control
 on 3, and the auction unit on 6. The auction's first detailed route was
 stopped by the machine's memory limit (11.3 GB peak beside other builds),
 and the flow was resumed from its global route on 4 cores; its wall time
-is the sum of both runs.
+is the sum of both runs. The report unit was laid out on 4 cores with the
+hold margin described below. Its detailed route was stopped twice by the
+memory limit beside other builds and resumed, and its wall time is the
+sum of the three runs (about 62 minutes without the stops, 14.7 GB peak).
+The layouts before it ran without the hold margin, and the ladder was
+laid out again without it on 2 cores in 13 min (2.6 GB) with the same
+figures.
 
 | Unit | Cells | Macros | Setup WC / BC (ps) | Hold WC / BC (ps) | Recovery / removal WC (ps) | Nets routed | Router violations | Wall |
 |---|---|---|---|---|---|---|---|---|
@@ -338,17 +356,45 @@ is the sum of both runs.
 | dispatch | 10,517 | 0 | +507.4 / +791.9 | +80.5 / +35.9 | +1,043.6 / +107.0 | 10,768 of 10,768 | 0 | 52 min |
 | control | 21,148 | 0 | +29.0 / +195.7 | +69.8 / +31.1 | +73.5 / +102.7 | 20,050 of 20,050 | 0 | 79 min |
 | auction | 29,826 | 0 | +169.7 / +691.5 | +43.7 / +18.0 | +1,093.2 / +74.3 | 27,973 of 27,973 | 0 | 85 min |
+| report | 39,161 | 2 | +75.9 / +236.1 | +66.9 / +6.4 | +207.2 / +88.4 | 37,483 of 37,483 | 0 | 102 min |
 
-A layout of the report unit on 8 cores (37,926 cells and 2 fakeregfile
-macros, 44 min, 14.9 GB peak) routed all 36,174 signal nets with no router
-violation and met setup (+25.2 ps WC, +206.4 ps BC), recovery and removal,
-and failed hold at both corners (-6.7 ps over 79 endpoints WC, -22.2 ps
-over 144 BC). The worst hold path ends at a write-data pin of the channel
-sequence table's macro, whose clock branch is delayed by the balancing
-buffers of the clock tree and whose Liberty model asks for 50 ps of hold.
-A hold margin for the flow's hold repair was not tried. `make
-netlist-reset UNIT=report` and `make netlist-test UNIT=report` pass on its
-routed netlist, which these zero-delay checks do not time.
+The report unit's first layout (release 1.0) routed every net and failed
+hold at both corners (-6.7 ps WC, -22.2 ps BC) at the write-data pins of
+the channel sequence table's fakeregfile macro, whose clock branch the
+clock tree delays and whose Liberty model asks for 50 ps of hold. Hold
+repair saw nothing to fix there before routing (+4.4 ps at clock tree
+synthesis, +5.5 ps at global route), and the routed parasitics took about
+30 ps from those pins. The flow now repairs hold to 40 ps above zero
+(`HOLD_SLACK_MARGIN` in syn/crl_pnr.mk), which added 408 hold buffers at
+clock tree synthesis and 190 at global route in this unit, and the unit
+passes with +6.4 ps BC hold at that pin.
+
+The sign-off report also gives the worst setup slack of register-to-register
+paths and of paths that start or end at a port. In a unit laid out alone a
+port carries 40 % of the period as input or output delay, while before
+placement (`syn/run synth min`) a unit's port paths are its paths across
+the unit boundary in the whole build. The table gives the units whose
+layouts have the split, so the delay that wires and the clock tree add is
+seen on the register paths apart from the port budgets.
+
+| Unit | Register paths before placement (ps) | Register paths after routing, WC (ps) | Port paths before placement (ps) | Port paths after routing, WC (ps) |
+|---|---|---|---|---|
+| ladder | +1,283 | +1,134.7 | +356 | +556.2 |
+| report | +993 | +728.1 | +473 | +75.9 |
+
+The report unit's worst port path after routing runs from `reject_i` to
+`reject_ready_o` through 5 gates, between an input and an output budget of
+750 ps each. Control's +29.0 ps after routing is of the same kind. Before
+placement its worst path within the unit, from `apb_req_i` to the read data
+register, had +425 ps, and that was the figure in the per-unit table. The
+path that limits it leaves the read data register `u_regs.read_data_q`
+through 22 cells to the engine's `apb_rsp_o` (`syn/run unit control`,
++26.5 ps at the 40 % output budget), whose endpoint is an engine port, so
+the per-unit table did not count it for control. Its port path figure
+before placement is +76 ps in `syn/run synth min` and +27 ps in
+`make synth`. The control layout predates the split, so its register and
+port figures after routing are not measured, and neither are those of the
+instrument, dispatch and auction layouts.
 
 `make netlist-test UNIT=name` runs top_min_random (seed 1) in Verilator
 with the unit's routed netlist in place of its RTL inside a copy of
@@ -358,8 +404,8 @@ whose outputs are compared every cycle. `make netlist-reset UNIT=name`
 starts the unit's routed netlist from unknown state in Icarus with the
 ASAP7 cell models and checks that its control outputs
 (dv/netlist/crl_unit_controls.txt) are known for 1,088 cycles after reset.
-Both passed on the routed ladder, instrument, dispatch, control and
-auction netlists. Without UNIT both targets take the whole-build netlist of `syn/run synth min`, on which
+Both passed on the routed ladder, instrument, dispatch, control, auction
+and report netlists. Without UNIT both targets take the whole-build netlist of `syn/run synth min`, on which
 `make netlist-reset` passed before the timing changes and
 `make netlist-test` did not finish its Verilator build.
 
@@ -368,28 +414,27 @@ auction netlists. Without UNIT both targets take the whole-build netlist of `syn
 Each line below is a missed target, a feature not yet built, a failing test or
 a weakness found by review, with its reason.
 
-- Timing at 533 MHz is not closed at full size. This release's `make
-  synth` (on the RTL before the instrument definition rule) fails in match
-  at -168 ps over 40 endpoints, on the path from the execute stage's
-  row-read flag to the c10 stage register, whose cells have not been
-  traced; every other unit passes, auction at +472 ps. `syn/run synth small` fails
-  on the same path at -41 ps, `syn/run synth min` passes on it at +53 ps,
-  and `syn/run unit match` passes at +103.6 ps. These are the best figures
-  of two attempts at the clock, and the path has not been worked on after
-  them.
-- `make pnr` has passed on the ladder, instrument, dispatch, control and
-  auction units of the minimum-range build. A layout of the order pool was
-  stopped in macro placement after 30 minutes to free the machine for CI.
-  The sequencer and ingress units (45,001 and 41,263 cells after
-  synthesis) have not been laid out: the auction's 27,056 cells took
-  85 minutes and 11.3 GB, so each would take most of a session's long-run
-  time. The report unit was laid out and fails hold at the write-data pins
-  of its macro (-6.7 ps WC, -22.2 ps BC), with setup met and every net
-  routed. Match, journal and risk are past what routes in the memory of
-  this machine. These are the results of two attempts at the layout. Paths
-  between units are timed only as 40 % port budgets, and the engine glue
-  is not laid out. The control unit closes setup at the slow corner by
-  +29.0 ps.
+- `make synth` at full size passes on this version's RTL with +217.1 ps in
+  the matching core. `syn/run synth small` and `syn/run synth min` gave
+  +192 ps and +188 ps in the core on an earlier state of the change (the
+  full-size run on that state gave +225 ps), and were not repeated on the
+  final RTL within this work; `syn/run unit match` on it gives +250.8 ps
+  and +186.4 ps, which are estimates (see below). The margins hold at zero
+  wire length only.
+- `make pnr` has passed on the ladder, instrument, dispatch, control,
+  auction and report units of the minimum-range build. The report unit
+  closes hold with a repair margin of 40 ps and keeps +6.4 ps BC at the
+  write-data pins of its macro, so a change that moves the macro or its
+  clock branch can fail it again. The order pool, sequencer and ingress
+  units have not been laid out (a layout of the order pool was stopped in
+  macro placement after 30 minutes in an earlier attempt), because the
+  report unit's layout and the full-size syntheses took this work's
+  long-run time. Match, journal and risk are past what routes in the memory
+  of this machine. Paths between units are timed only as 40 % port budgets,
+  and the engine glue is not laid out. The control unit closes setup at the
+  slow corner by +29.0 ps on a port path, and the register and port path
+  figures after routing are measured only for the ladder and the report
+  unit.
 - The netlist checks run one unit's routed netlist inside the RTL engine
   (`make netlist-test UNIT=name`) and from unknown state in Icarus
   (`make netlist-reset UNIT=name`), on one test and one seed, as a
@@ -415,10 +460,14 @@ a weakness found by review, with its reason.
   visits one entry every 2 cycles on the two-cycle session-list arrays. The
   target counts visited orders, 2.00 cycles each.
 - book_session_cancel_pairs (seed 1) is listed as known failing, because
-  on the current timing it no longer makes the hazard it exists for (two
-  session-list passes of which the second reads the next link that the
-  first writes). book_session_next_bypass makes that hazard by
-  construction and passes.
+  on the current timing none of its four rounds makes the hazard it exists
+  for (two session-list passes of which the second reads the next link
+  that the first writes). The test prints per round whether it made the
+  hazard and fails when none did. book_session_cancel_pairs_long (60
+  rounds) makes it in 4 rounds at each of seeds 1 and 2, and
+  book_session_next_bypass makes it by construction. The test draws its
+  orders from the same random stream as the retire-delay and stall drivers,
+  so a change of timing reshuffles its traffic.
 - At 2,048 ticks the follower's level tick passes one AND-OR level after
   its registers, and the session-list next address (four sources) and
   list-row write data pass more than a register and one 2:1 mux. A version
@@ -442,12 +491,34 @@ a weakness found by review, with its reason.
 - The scoreboard knows the failure cycle of a port only from the last read
   of `RegPortFailed` that showed it in service, so a failed-port disconnect
   stamp is checked to within the heartbeats received from then until the
-  disconnect is journaled. The time from an idle lapse or a failure to the
-  disconnect is not bounded by the interface and is not checked. In one
-  round of probe_link_idle_cod the stamps put the first idle disconnect
-  about 1.3 us after the bound ran out, against about 25 ns in the other
-  idle cases; this is read from the stamps and has not been traced in the
-  design. The report-drop count is compared only at drained checkpoints.
+  disconnect is journaled. The report-drop count is compared only at
+  drained checkpoints.
+- A disconnect waits for room in its session's port queue (Corella-ME
+  Interface, section 6.1), so a walk is paced by that port's releases. The
+  link probes time every idle disconnect and every disconnect of
+  probe_link_cod_flood against that rule, from the stamps and two signals
+  read inside the engine. The failed-port and requested disconnects of the
+  other probes are not timed, a walk of 64 sessions with 100 orders each is
+  not run, and no test makes a session whose table names another port than
+  the one its disconnect was offered for (such a session gets no message).
+  A disconnect already placed when a new definition of its session retires
+  is still sequenced after the definition, as section 6.1 states. The
+  ingress unit testbench does not reach the held port, the frames let
+  through ahead of a disconnect or the drop by a definition, which only
+  the top-level probes run.
+- The control unit's APB read data leaves the read data register through
+  22 cells to `apb_rsp_o`, which has +27 ps in `make synth` and +29.0 ps
+  after routing the unit alone. The read mux belongs in front of the
+  register.
+- `syn/run unit NAME` maps a unit differently from `make synth`, by 58 to
+  254 ps on the matching core's register paths for the same RTL, so its
+  figures are estimates and only the full runs sign off.
+- The core's rework registers the progress of a message at c6, which holds
+  only under the pick's spacing rules. Assertions (`a_prog_early`,
+  `a_count_early`, `a_quantity_held`, `a_fill_terms`, `a_highs`) check the
+  early terms against the late ones in simulation, nothing proves them,
+  and `a_fill_terms` does not check the level total less the partial
+  quantity that a partial fill writes.
 - No shipped build has more instruments than sessions, so the risk unit's
   walk over max(NumSessions, NumInstruments) rows is checked by an
   assertion in every build but not run where the instruments are the
