@@ -1197,8 +1197,9 @@ compare, and found no fault.
      - covered, passes. BC hold is +6.4 ps at that pin
    * - M4
      - The control unit's APB read data leaves ``u_regs.read_data_q``
-       through 22 cells to the engine's ``apb_rsp_o``, which has +27 ps
-       in ``make synth`` and +29.0 ps after routing the unit alone.
+       through 22 cells to the engine's ``apb_rsp_o``, which has +46 ps
+       in ``make synth`` (+27 ps on an earlier state) and +29.0 ps after
+       routing the unit alone.
      - minor
      - No change yet. The figure is positive, and the read mux belongs
        before the register.

@@ -391,7 +391,7 @@ path that limits it leaves the read data register `u_regs.read_data_q`
 through 22 cells to the engine's `apb_rsp_o` (`syn/run unit control`,
 +26.5 ps at the 40 % output budget), whose endpoint is an engine port, so
 the per-unit table did not count it for control. Its port path figure
-before placement is +76 ps in `syn/run synth min` and +27 ps in
+before placement is +76 ps in `syn/run synth min` and +46 ps in
 `make synth`. The control layout predates the split, so its register and
 port figures after routing are not measured, and neither are those of the
 instrument, dispatch and auction layouts.
@@ -507,8 +507,9 @@ a weakness found by review, with its reason.
   through ahead of a disconnect or the drop by a definition, which only
   the top-level probes run.
 - The control unit's APB read data leaves the read data register through
-  22 cells to `apb_rsp_o`, which has +27 ps in `make synth` and +29.0 ps
-  after routing the unit alone. The read mux belongs in front of the
+  22 cells to `apb_rsp_o`, which has +46 ps in `make synth` (+27 ps on an
+  earlier state of this version) and +29.0 ps after routing the unit
+  alone. The read mux belongs in front of the
   register.
 - `syn/run unit NAME` maps a unit differently from `make synth`, by 58 to
   254 ps on the matching core's register paths for the same RTL, so its
