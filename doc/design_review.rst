@@ -1156,9 +1156,10 @@ compare, and found no fault.
      - ``make synth``, ``syn/run synth small``, ``syn/run synth min``,
        book_core_named_wide(_default), every book test and the top-level
        rate, latency and random tests
-     - fixed. ``make synth`` gives +217.1 ps in match on this RTL, and
-       the small corner and the minimum-range build gave +192 ps and
-       +188 ps on an earlier state of the change
+     - fixed at full size. ``make synth`` gives +217.1 ps in match on this
+       RTL. On the same RTL the small corner fails at -68.9 ps on the c9
+       record path and the minimum-range build has +164.3 ps, where an
+       earlier state of the change had +192 ps and +188 ps
    * - M2
      - ``syn/run unit match`` mapped the unit with its own Yosys script and
        passed at +103.6 ps while ``make synth`` failed at -168 ps, so the

@@ -7,9 +7,9 @@ in per-instrument price ladders backed by a 65,536-order pool, and every input
 and result is written to a journal ring in host memory.
 
 This is release 1.0 with the work that followed it. Every feature below
-works at the top level, and `make synth` meets 533 MHz at full size. Six
-units of the minimum-range build are laid out (see Measured results and
-Known issues).
+works at the top level, and `make synth` meets 533 MHz at full size. The
+small corner misses it in the matching core by 68.9 ps. Six units of the
+minimum-range build are laid out (see Measured results and Known issues).
 
 ## Block diagram
 
@@ -188,10 +188,16 @@ row after the arithmetic, and leaves one carry chain in each c8 and c9
 sum, with no RAM offset, issue slot or latency moved.
 
 `syn/run synth small` and `syn/run synth min` ran the same steps on the
-small corner and the minimum-range build, on the RTL of an earlier state
-of this change (without the last three commits of the core's rework, the
-saturated pre-scan sum and the disconnect change), on which `make synth`
-also ran. The table gives the worst setup slack per unit of the three
+small corner and the minimum-range build. On this version's RTL the small
+corner fails in the matching core at -68.9 ps over 3 endpoints, on a path
+of 47 cells from the c9 stage register to the result record register
+(`u_pipe.result_o`), and the minimum-range build passes with +164.3 ps in
+the core (register paths +164 ps, port paths +165 ps). Every other unit
+passes in both (synthesis 12 and 10 min, timing 4 and 3 min, 4.3 and
+3.5 GB peak). The three runs were also made on an earlier state of this
+change (without the last three commits of the core's rework, the
+saturated pre-scan sum and the disconnect change), where every unit
+passed. The table gives the worst setup slack per unit of those three
 runs, with the register and port path figures of the matching core and
 control.
 
@@ -241,8 +247,8 @@ picoseconds, and a change is judged by its logic levels before mapping.
 | release 1.0 | minimum-range | -4.8 | +53 |
 | earlier state of the change | default | +156.7 | +225 |
 | this version | default | +298.5 | +217.1 |
-| this version | small | +250.8 | not run on this RTL |
-| this version | minimum-range | +186.4 | not run on this RTL |
+| this version | small | +250.8 | -68.9 |
+| this version | minimum-range | +186.4 | +164.3 |
 
 The unit script of release 1.0 mapped each unit with its own Yosys and
 ABC calls and a Kogge-Stone adder map, and gave +103.6 ps for match where
@@ -414,13 +420,14 @@ and report netlists. Without UNIT both targets take the whole-build netlist of `
 Each line below is a missed target, a feature not yet built, a failing test or
 a weakness found by review, with its reason.
 
-- `make synth` at full size passes on this version's RTL with +217.1 ps in
-  the matching core. `syn/run synth small` and `syn/run synth min` gave
-  +192 ps and +188 ps in the core on an earlier state of the change (the
-  full-size run on that state gave +225 ps), and were not repeated on the
-  final RTL within this work; `syn/run unit match` on it gives +250.8 ps
-  and +186.4 ps, which are estimates (see below). The margins hold at zero
-  wire length only.
+- The matching core does not yet keep a tenth of the period at every
+  build. `make synth` at full size passes with +217.1 ps in the core, but on
+  the same RTL `syn/run synth small` fails at -68.9 ps over 3 endpoints (c9
+  stage register to the result record register, 47 cells, not traced
+  further) and `syn/run synth min` passes with +164.3 ps, against +188 ps.
+  An earlier state of the change had +225, +192 and +188 ps. The unit runs
+  (+298.5, +250.8 and +186.4 ps) did not predict the small corner's
+  failure. All margins hold at zero wire length only.
 - `make pnr` has passed on the ladder, instrument, dispatch, control,
   auction and report units of the minimum-range build. The report unit
   closes hold with a repair margin of 40 ps and keeps +6.4 ps BC at the
