@@ -46,10 +46,6 @@ module crl_match_exec #(
 
   typedef wide_qty_t scan_qty_t;
 
-  function automatic wide_qty_t wide(input logic [QtyW-1:0] quantity);
-    return wide_qty_t'(quantity);
-  endfunction
-
   localparam int unsigned HighW = LevelQtyW - QtyW;
 
   typedef logic [QtyW+1:0] low_sum_t;

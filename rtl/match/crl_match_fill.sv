@@ -31,11 +31,7 @@ module crl_match_fill #(
   localparam logic [1:0] ActReduce = 2'd2;
 
   typedef logic [LevelQtyW-1:0] level_qty_t;
-  typedef crl_match_pkg::wide_qty_t wide_qty_t;
-
-  function automatic wide_qty_t wide(input logic [QtyW-1:0] quantity);
-    return wide_qty_t'(quantity);
-  endfunction
+  import crl_match_pkg::wide;
 
   // --------------------------------------------------------------------------
   // Compares on the head order

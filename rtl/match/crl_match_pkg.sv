@@ -237,6 +237,10 @@ package crl_match_pkg;
   // Width of a sum of three quantities with its sign
   typedef logic [QtyW+2:0] wide_qty_t;
 
+  function automatic wide_qty_t wide(input logic [QtyW-1:0] quantity);
+    return wide_qty_t'(quantity);
+  endfunction
+
   typedef struct packed {
     wide_qty_t save;
     wide_qty_t carry;
