@@ -445,8 +445,10 @@ module crl_control_regs #(
   logic                                cod_valid_q;
   logic       [    SessionW-1:0]       cod_session_q;
 
+  // A type byte with bit 7 set is refused, because the journal reads every
+  // record that starts with such a byte as a result or a header record.
   assign doorbell         = write & sel_mailbox_ctrl_q & strobe[0] & wdata[MbxDoorbell];
-  assign doorbell_refused = mailbox_full_q | !ready_i;
+  assign doorbell_refused = mailbox_full_q | !ready_i | (mailbox_data_q[0][7:0] >= JrnResultTag);
   assign cod_write        = write & sel_cod_q;
   assign cod_refused      = cod_valid_q | !ready_i;
 
@@ -618,6 +620,10 @@ module crl_control_regs #(
       mailbox_valid_o && !mailbox_ready_i |=> mailbox_valid_o && $stable(
       mailbox_frame_o
   ));
+
+  a_mailbox_type :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mailbox_valid_o |-> mailbox_frame_o.header.msg_type < JrnResultTag);
 
   a_cod_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -806,10 +806,13 @@ module tb_crl_control;
 
   task automatic load_mailbox(output crl_frame_t frame);
     frame = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    frame.header.msg_type[7] = 1'b0;
     for (int word = 0; word < 8; word++) begin
       apb_write(16'(crl_reg_offset("MAILBOX_DATA0") + 4 * word), frame[32*word+:32]);
     end
   endtask
+
+  localparam logic [7:0] RecordTypes[5] = '{8'h80, 8'h8D, 8'h8E, 8'hFE, 8'hFF};
 
   task automatic test_mailbox();
     crl_frame_t frames[3];
@@ -842,6 +845,19 @@ module tb_crl_control;
     if (ctl_seen.size() != 3 || ctl_seen[0] != frames[0] || ctl_seen[1] != frames[1] ||
         ctl_seen[2] != frames[2]) begin
       $error("control port carried %0d frames, not the three in order", ctl_seen.size());
+      errors++;
+    end
+
+    // Type bytes of the journal's record tags are refused and never queued
+    foreach (RecordTypes[index]) begin
+      load_mailbox(frames[0]);
+      apb_write(16'(crl_reg_offset("MAILBOX_DATA0")), {frames[0][31:8], RecordTypes[index]});
+      apb_write(ctrl, 32'h1, 1'b1);
+      check_read(ctrl, 32'h0, "MAILBOX_CTRL after a refused type");
+    end
+    repeat (4) @(negedge clk);
+    if (ctl_seen.size() != 3) begin
+      $error("control port carried a frame of a refused type");
       errors++;
     end
   endtask
