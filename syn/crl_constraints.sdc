@@ -6,7 +6,7 @@
 # ASAP7 timing units are picoseconds
 set clock_period     1876
 set input_max_delay  [expr {0.40 * $clock_period}]
-set input_min_delay  [expr {0.05 * $clock_period}]
+set input_min_delay  32
 set output_max_delay [expr {0.40 * $clock_period}]
 set output_min_delay 0
 
@@ -36,6 +36,13 @@ if { [llength $clock_pins] != 0 } {
   set reference [list -reference_pin [lindex $clock_pins 0]]
 }
 
+# Every input of a unit is driven by a flop of another unit, a RAM macro or
+# the engine's peer on the same clock, at times through logic. The hold
+# check therefore credits no more than the fastest clock-to-output of any
+# such driver with no logic after it, which is DFFHQNx1 at the fast corner
+# (32.2 ps at the smallest slew and load), rounded down. The macros give
+# 218 ps. A path between two units has its hold checked at the receiving
+# unit from that minimum, so an output only needs a non-negative arrival.
 set_input_delay  -clock clk_i -max $input_max_delay  {*}$reference $timed_inputs
 set_input_delay  -clock clk_i -min $input_min_delay  {*}$reference $timed_inputs
 set_output_delay -clock clk_i -max $output_max_delay {*}$reference [all_outputs]
@@ -54,10 +61,10 @@ set_false_path -from [get_ports rst_ni] ;# unbuffered until placement, lifted be
 
 # The auction unit takes its level entries from the matching core's entry
 # register with no logic between, so when the unit is laid out or timed alone
-# these ports start at that flop's clock-to-output delay (69 ps at the slow
-# corner) instead of taking 40 percent of the period.
+# these ports arrive at that flop's clock-to-output delay (69 ps at the slow
+# corner) instead of 40 percent of the period. Their minimum stays the
+# common one above.
 if { [current_design] eq "crl_auction" } {
   set entry_ports [get_ports {entry_valid_i entry_side_i* entry_occupied_i entry_quantity_i*}]
   set_input_delay -clock clk_i -max 69 {*}$reference $entry_ports ;# flop-driven, see above
-  set_input_delay -clock clk_i -min 69 {*}$reference $entry_ports ;# flop-driven, see above
 }
