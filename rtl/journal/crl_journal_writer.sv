@@ -688,6 +688,10 @@ module crl_journal_writer #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     restart_i |-> !item_valid_i && !burst_open_q && head_q == tail_q);
 
+  a_input_tag_below_results :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    emit && unit_kind == UnitInputLow |-> item_i.frame.header.msg_type < JrnResultTag);
+
   a_burst_in_page :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     close |-> (close_desc.start[PageBits-1:UnitShift] + PageUnitW'(close_desc.beats - 1'b1)) >=
