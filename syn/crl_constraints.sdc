@@ -39,10 +39,12 @@ if { [llength $clock_pins] != 0 } {
 # Every input of a unit is driven by a flop of another unit, a RAM macro or
 # the engine's peer on the same clock, at times through logic. The hold
 # check therefore credits no more than the fastest clock-to-output of any
-# such driver with no logic after it, which is DFFHQNx1 at the fast corner
-# (32.2 ps at the smallest slew and load), rounded down. The macros give
-# 218 ps. A path between two units has its hold checked at the receiving
-# unit from that minimum, so an output only needs a non-negative arrival.
+# flop in the library with no logic after it, DFFHQNx1 at the fast corner
+# (32.2 ps at the smallest slew and load), rounded down. The flops that
+# synthesis maps to are slower (DFFASRHQNx1 36.5 ps, DFFHQx4 46.2 ps) and
+# the macros give 218 ps. A path between two units has its hold checked at
+# the receiving unit from that minimum, so an output only needs a
+# non-negative arrival.
 set_input_delay  -clock clk_i -max $input_max_delay  {*}$reference $timed_inputs
 set_input_delay  -clock clk_i -min $input_min_delay  {*}$reference $timed_inputs
 set_output_delay -clock clk_i -max $output_max_delay {*}$reference [all_outputs]
@@ -60,11 +62,14 @@ set_output_delay -clock clk_i -min $output_min_delay {*}$reference [all_outputs]
 set_false_path -from [get_ports rst_ni] ;# unbuffered until placement, lifted before CTS
 
 # The auction unit takes its level entries from the matching core's entry
-# register with no logic between, so when the unit is laid out or timed alone
-# these ports arrive at that flop's clock-to-output delay (69 ps at the slow
-# corner) instead of 40 percent of the period. Their minimum stays the
-# common one above.
+# registers with no logic between, so when the unit is laid out or timed
+# alone these ports arrive after those flops' clock-to-output delay instead
+# of 40 percent of the period. The registers have no reset and map to
+# DFFHQx4, which gives 93 to 104 ps at the slow corner at its smallest slew
+# and load, and 135 ps with its output buffer on a routed unit. The maximum
+# is that figure with a margin for the wire between the units, and the
+# minimum stays the common one above.
 if { [current_design] eq "crl_auction" } {
   set entry_ports [get_ports {entry_valid_i entry_side_i* entry_occupied_i entry_quantity_i*}]
-  set_input_delay -clock clk_i -max 69 {*}$reference $entry_ports ;# flop-driven, see above
+  set_input_delay -clock clk_i -max 150 {*}$reference $entry_ports ;# flop-driven, see above
 }
