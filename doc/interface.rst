@@ -91,9 +91,16 @@ Addresses are 16-bit byte addresses of 32-bit registers. Every access
 completes without wait states (``pready`` high in the access phase), except
 that ``pready`` is low while ``rst_ni`` is low and rises at the first clock
 edge after reset. ``pstrb`` is honoured on every writable register and
-``pprot`` is ignored. ``pslverr`` is set for an unmapped address, for a
-write to a read-only register, for a refused mailbox doorbell and for a
-refused ``RegCodRequest`` write.
+``pprot`` is ignored. ``pslverr`` is set for the accesses listed below,
+which then have no effect:
+
+* an access to an unmapped address,
+* a write to a read-only register,
+* a write of 1 to the doorbell bit of ``RegMailboxCtrl`` while the mailbox
+  is full, during the initialization walk, or while the type byte of the
+  mailbox frame (bits 7:0 of ``RegMailboxData`` word 0) is 80 or above,
+* a ``RegCodRequest`` write while an earlier request is pending (section
+  8.1) or during the initialization walk.
 
 Read data and the address check are taken at the clock edge that ends the
 setup phase, so a read returns the register as it was at that edge. A write
@@ -196,8 +203,12 @@ Bits        Field            Content
 159:144     reserved
 191:160     ``order_id``     exchange order ID
 223:192     ``price``        new price
-255:224     ``quantity``     new quantity
+255:224     ``quantity``     new open quantity
 ==========  ===============  ================================
+
+The new quantity replaces the order's open quantity (visible plus hidden),
+not its original quantity, so quantity that has already filled is not
+counted in it.
 
 The exchange order ID holds the slot in bits [16:0] and a generation count
 in bits [31:17]. When NumOrders exceeds 131,072 the slot takes bits [17:0]
@@ -227,7 +238,7 @@ admin mass cancel cancels every order on the instrument. A mass cancel with
 ------------------------------
 
 A heartbeat advances its port's watermark and is never sequenced. Its
-session field is ignored and its session sequence number is not checked. A
+session field and session sequence number are not checked (section 6.1). A
 session-down frame names the session that has disconnected, which must be
 bound to the port. Its sequence number is not checked. Ingress turns every
 disconnect into a sequenced message of the session (section 6.1). A
@@ -312,7 +323,8 @@ above. When ``accept_orders`` is 0, new orders are rejected with
 Instrument, session and global definitions are config barriers. They
 complete with an admin acknowledgement and take effect at their sequence
 point. Trading state changes, reference prices, indicative requests and
-admin mass cancels are instrument messages.
+admin mass cancels are instrument messages. A reference price completes
+with ``ResAdminAck``, which carries the price in its record.
 
 6 Processing Rules
 ==================
@@ -340,13 +352,16 @@ No.  Check                                             Reason                   
 8    Token available                                   ``RsnThrottled``            yes
 ===  ================================================  ==========================  ==============
 
-A rejected frame does not advance the port's previous timestamp or the
+A heartbeat goes through checks 1, 3 and 4 only. Every accepted frame,
+heartbeats included, sets the port's previous timestamp to its own. A
+rejected or dropped frame changes neither the previous timestamp nor the
 expected sequence number. An accepted message advances the expected number
 by one. An ingress reject is an ``RptRejected`` report to the frame's port
 with the frame's session, sequence number and timestamp and a zero body. It
-is neither sequenced nor journaled. A malformed frame is reported only when
-its session field is below NumSessions. A throttled frame increments both
-the ``ingress_reject`` and the ``ingress_throttled`` counters.
+is neither sequenced nor journaled. A malformed frame, and a heartbeat
+rejected by check 3 or 4, is reported only when its session field is below
+NumSessions. A throttled frame increments both the ``ingress_reject`` and
+the ``ingress_throttled`` counters.
 
 Check 4 compares with ``time_i`` as it was two cycles earlier, so a frame
 within about 4 ns of the bound can be taken either way. The token bucket's
@@ -432,8 +447,12 @@ timestamp. For a timestamp t, the base port is t[5:0] reduced into
 [0, NumPorts] by repeated subtraction of NumPorts + 1, and the rank of input
 p is (p - base) modulo NumPorts + 1. The lower rank is released first.
 
-The watermarks reach the release decision a few cycles late, and the
-control port's watermark trails ``time_i`` by 3 cycles. The bound from
+The late check compares an entry with ``time_i`` minus ``RegSkew`` as it
+was 4 or 5 cycles before the sequencer takes the entry from ingress, which
+on idle queues is 8 or 9 cycles after the frame's last beat is accepted. A
+frame a few ns below the current ``time_i`` minus ``RegSkew`` is therefore
+not late. The watermarks reach the release decision a few cycles late, and
+the control port's watermark trails ``time_i`` by 3 cycles. The bound from
 ``time_i`` minus ``RegSkew`` never decreases, so a larger skew written at
 run time takes effect gradually. In replay mode nothing is released from
 the ports, so admin frames on the control port wait until replay ends.
@@ -489,8 +508,10 @@ rejected with ``RsnBadInstrument``, and one that is enabled with a zero tick
 or lot size with ``RsnBadField``. A trading state above 4 and a session
 definition for a session at or above NumSessions are rejected with
 ``RsnBadField``. An admin mass cancel for ``AllInstruments`` is rejected
-with ``RsnBadInstrument``. An admin frame of unknown type is rejected with
-``RsnMalformed``.
+with ``RsnBadInstrument``. An admin frame whose type is below 80 and is
+either not listed in section 4.2 or ``MsgHeartbeat`` is rejected with
+``RsnMalformed``. A frame whose type is 80 or above is refused at the
+doorbell (section 3.3), so it is neither sequenced nor journaled.
 
 An instrument definition, with the enable bit set or clear, waits in the
 front until it is the oldest message in flight, and is then rejected with
@@ -551,15 +572,19 @@ A new order in the continuous state is processed as follows:
    band.
 2. A post-only order that would cross is rejected with ``RsnPostOnlyCross``.
 3. An FOK or minimum-quantity order counts the quantity it can reach, in
-   priority order up to its limit. If it is short, it is rejected with
-   ``RsnFokUnfilled`` or ``RsnMinQtyUnmet``.
+   priority order up to its limit, against the quantity it needs, which is
+   its whole quantity with FOK time in force and ``aux_qty`` otherwise. If
+   it is short, it is rejected with ``RsnFokUnfilled`` with FOK time in
+   force, a minimum-quantity order included, and with ``RsnMinQtyUnmet``
+   otherwise.
 4. The order fills against the head of the best opposite level while that
    level crosses its limit. A fill is for the smaller of the remaining and
    the resting visible quantity, at the resting order's price.
 5. A day limit remainder rests at the tail of its level. An IOC remainder is
-   cancelled with ``RsnIocRemainder``, and a market remainder with
-   ``RsnBandRemainder`` when it stopped at the band edge and with
-   ``RsnMarketRemainder`` otherwise.
+   cancelled with ``RsnIocRemainder``. A market remainder is cancelled with
+   ``RsnBandRemainder`` when opposite quantity is left beyond the band edge
+   that stopped it, and with ``RsnMarketRemainder`` otherwise, as is a
+   market order that finds the opposite side empty.
 
 A resting iceberg whose visible quantity is used up and which has hidden
 quantity left refills the smaller of its display size and its hidden
@@ -619,11 +644,13 @@ The same rule applies to each order that a session mass cancel reaches in
 its walk. A row on another instrument can change under ops that run
 unordered with the message, so no check may tell the failures apart. The
 reject record therefore carries nothing read from the row. Its
-``order_id`` is the ID named in the request, and its price, quantity and
-leaves are zero.
+``order_id`` is the ID named in the request, or in a walk the slot reached
+with the generation bits zero, and its price, quantity and leaves are zero.
 
-A modify at the same price that does not increase the quantity reduces the
-order in place and keeps its priority. A modify that changes the price or
+A modify at the same price whose new quantity is not above the order's open
+quantity reduces the order in place and keeps its priority. The reduction
+takes an iceberg's hidden quantity first, so the visible quantity changes
+only when the new quantity is below it. A modify that changes the price or
 increases the quantity is checked for trading state, band and post-only
 against the current book first. If a check fails, the modify is rejected and
 the order stays as it was. Otherwise the order is removed and entered again
@@ -646,11 +673,17 @@ The FOK and minimum-quantity count is journaled as ``ResStep`` results.
 There is one per level, or one per order when self-trade prevention
 applies, and the quantity of each is the count so far.
 
-The uncross price has the greatest executed volume, then the least
-imbalance, then the smallest distance to the reference price, and the lower
-tick on equal distance. Every occupied level in the crossed range and every
-tick in a gap between adjacent occupied levels is a candidate. Auction
-fills are at the uncross price.
+At a tick t, B is the buy quantity (visible plus hidden) at t and above and
+S the sell quantity at t and below. The executed volume at t is the smaller
+of B and S, and the imbalance is the absolute difference of B and S. The
+uncross price has the greatest executed volume, then the least imbalance,
+then the smallest distance to the reference price, and the lower tick on
+equal distance. Every occupied level in the crossed range and every tick in
+a gap between adjacent occupied levels is a candidate. A gap, over which B
+and S do not change, stands for its tick nearest the reference price.
+Without a valid reference price the distance is taken from tick 0, so a gap
+stands for its lowest tick, and of the candidates with equal volume and
+imbalance the lowest tick wins. Auction fills are at the uncross price.
 
 The scan is a sequence of ``ResStep`` results, one per op, each op
 reading at most four level entries. An uncross ends its scan with one
@@ -710,16 +743,21 @@ Report                Value  Sent for
 ``RptCancelled``      83     a cancelled order, quantity cancelled, leaves 0, with reason,
                              or the aggressor's side of a self-trade decrement
 ``RptModified``       84     a modify that reduced in place (quantity = reduction) or
-                             rested at its new price
-``RptRejected``       85     a rejected gateway message, with reason and the order ID of
-                             the target or 0, price, quantity and leaves 0
+                             rested at its new price (quantity 0)
+``RptRejected``       85     a rejected gateway message, with reason, price, quantity and
+                             leaves 0, and as order ID the ID that a cancel or modify
+                             names, the ID given to a new order that the book rejects
+                             (trading state, band, post-only, FOK, minimum quantity), the
+                             slot that a mass cancel walk reached (section 6.5), or 0
+                             otherwise, as for a new order that the front rejects
 ``RptMassDone``       86     the end of a mass cancel, quantity = orders cancelled
 ====================  =====  ============================================================
 
 A report carries the request's ``session_seq`` only when it goes to the
 session of the input record and the message did not come from the control
 port. Every other report carries 0. In a fill, the aggressor's report
-carries it and the resting order's report carries 0. Rejects and mass-done
+carries it and the resting order's report carries 0. When both reports of
+a fill go to one port, the aggressor's is sent first. Rejects and mass-done
 reports are not sent for messages from the control port, and a mass cancel
 with ``session_seq`` 0 (from cancel-on-disconnect) sends no mass-done
 report.
@@ -738,7 +776,9 @@ feed carries only the resting order's change.
 
 Every report goes to the port the session is bound to. A session is bound
 when its definition is retired with ``ResAdminAck``, its enable bit is set
-and its port is below NumPorts. A report for an unbound session is
+and its port is below NumPorts. A disconnect leaves the session bound, so
+the reports of its disconnect cancels and of later fills of its resting
+orders still go to its port. A report for an unbound session is
 discarded without being counted. A report for a failed port is discarded
 and counted in ``report_drop``, ingress rejects included. Reports
 suppressed in replay mode are not counted.
@@ -787,19 +827,22 @@ Event                      Value  Beats  Bits 127:96      Bits 159:128          
 ``FeedExecReplenish``      03     3      order ID         fill quantity                 new visible quantity, the order
                                                                                         moves to the tail
 ``FeedDelete``             04     3      order ID         visible quantity removed      0
-``FeedReduce``             05     3      order ID         reduction                     new visible quantity
+``FeedReduce``             05     3      order ID         reduction, hidden included    new visible quantity
 ``FeedState``              06     2      new state        --                            --
 ``FeedIndicative``         07     4      price            volume bits [31:0]            volume bits [63:32]
 ``FeedUncross``            08     3      uncross price    volume bits [31:0]            volume bits [63:32]
 ``FeedTime``               09     2      0                --                            --
 =========================  =====  =====  ===============  ============================  ==============================
 
-``FeedIndicative`` carries the imbalance in its fourth beat (bits
-[255:192]). An execute names the order and not its price. The price of a
-continuous execute is the resting order's price, which the consumer holds
-from the order's ``FeedAdd``, and the price of an execute in an uncross is
-the price of the ``FeedUncross`` event that precedes the uncross fills on
-the channel.
+``FeedIndicative`` carries the imbalance of section 6.5 in its fourth beat
+(bits [255:192]). A ``FeedReduce`` is sent for every nonzero reduction,
+also one that takes only hidden quantity and leaves the visible quantity
+unchanged, so the feed shows that the order holds hidden quantity. A
+consumer takes the new visible quantity from bits [191:160]. An execute
+names the order and not its price. The price of a continuous execute is the
+resting order's price, which the consumer holds from the order's
+``FeedAdd``, and the price of an execute in an uncross is the price of the
+``FeedUncross`` event that precedes the uncross fills on the channel.
 
 Each channel keeps the upper half of the timestamp of its last event. Before
 an event whose effective timestamp has another upper half, and before the
@@ -824,11 +867,9 @@ definition that passes produces ``FeedState`` closed on the channel it names
 The journal is written into a ring at ``RegRingBase`` of ``RegRingSize``
 bytes. The base must be aligned to 4 KB and the size must be a power of two
 of at least 4 KB. The ring settings must not change while the writer runs.
-The pointers are byte offsets into the ring. Records are written in retire order. For each message, a 32-byte
-input record comes first and a 16-byte result record follows for each op.
-The first byte of a record tells its kind: a message type for an input
-record, ``JrnResultTag`` (80) plus the result kind for a result record and
-``JrnHeaderTag`` (FF) for a header record.
+The pointers are byte offsets into the ring. Records are written in retire
+order. For each message, a 32-byte input record comes first and its 16-byte
+result records follow, at most one per op.
 
 The input record is the sequenced frame (section 4.1) with the effective
 timestamp and the sequencer flags in bits [15:8], laid out as follows.
@@ -862,26 +903,56 @@ Bits        Field                 Content
 127:96      ``quantity``          quantity
 ==========  ====================  ============================================
 
-The result kinds are listed below.
+The result kinds are listed below with what the record's fields hold and
+the report and feed event that the formatter makes from each. "Its" refers
+to the order that ``order_id`` names. A market order's price is the price
+field of its frame. ``ResUnlink`` removes a modified order from its level
+before it enters again at its new price, ``ResStep`` is one op of a
+pre-scan or an auction scan, and ``ResNone`` ends an indicative request
+outside call.
 
-==================  =====  =====================================================
-Kind                Value  Meaning
-==================  =====  =====================================================
-``ResNone``         0      no effect
-``ResPlace``        1      an order rests
-``ResFill``         2      one fill
-``ResCancel``       3      an order or remainder is cancelled
-``ResReduce``       4      an order is reduced in place
-``ResUnlink``       5      a modified order leaves its level
-``ResReject``       6      the message is rejected
-``ResState``        7      a trading state change
-``ResIndicative``   8      indicative price and volume
-``ResAuctionFill``  9      one auction fill of one resting order
-``ResMassDone``     A      end of a mass cancel
-``ResAdminAck``     B      a config barrier is accepted
-``ResStep``         C      a pre-scan or auction step
-``ResUncross``      D      uncross price and volume, ahead of the auction fills
-==================  =====  =====================================================
+==================  =====  ===============  ===============  ==============  ========  ===========  ============================  ======================
+Kind                Value  order_id         price            quantity        side      was_resting  Report                        Feed event
+==================  =====  ===============  ===============  ==============  ========  ===========  ============================  ======================
+``ResNone``         0      0                0                0               0         0            none                          none
+``ResPlace``        1      the order        its price        0               its side  0            ``RptAccepted``, or           ``FeedAdd``
+                                                                                                    ``RptModified`` for a
+                                                                                                    modify, with leaves the open
+                                                                                                    quantity
+``ResFill``         2      resting order    its price        fill quantity   its side  1            ``RptFill`` to each side      ``FeedExecute``, or
+                                                                                                                                  ``FeedExecReplenish``
+                                                                                                                                  with ``refill``
+``ResCancel``       3      cancelled order  its price        quantity        its side  1 if it      ``RptCancelled``, and the     ``FeedDelete`` of the
+                                                             cancelled                 rested       aggressor's ``RptCancelled``  visible quantity if it
+                                                                                                    with ``stp_contra``           rested
+``ResReduce``       4      reduced order    its price        reduction       its side  1            ``RptModified`` with leaves   ``FeedReduce``, none
+                                                                                                    the open quantity, and the    for a reduction of 0
+                                                                                                    aggressor's ``RptCancelled``
+                                                                                                    with ``stp_contra``
+``ResUnlink``       5      modified order   its old price    open quantity   its side  1            none                          ``FeedDelete`` of the
+                                                                                                                                  visible quantity
+``ResReject``       6      as in            0                0               0         0            ``RptRejected``, none for     none
+                           ``RptRejected``                                                          the control port
+``ResState``        7      0                0                0               0         0            none                          ``FeedState`` with the
+                                                                                                                                  new state
+``ResIndicative``   8      volume bits      indicative       volume bits     0         0            none                          ``FeedIndicative``
+                           [63:32]          price            [31:0]
+``ResAuctionFill``  9      resting order    uncross price    fill quantity   its side  1            ``RptFill`` with              ``FeedExecute`` or
+                                                                                                    ``LiqAuction`` to the         ``FeedExecReplenish``,
+                                                                                                    resting order's session       flag bit 10 set
+``ResMassDone``     A      0                0                orders          0         0            ``RptMassDone``, none for     none
+                                                             cancelled                              the control port or
+                                                                                                    ``session_seq`` 0
+``ResAdminAck``     B      0                the reference    0               0         0            none                          ``FeedState`` closed
+                                            price of                                                                              for an instrument
+                                            ``MsgRefPrice``                                                                       definition
+                                            or 0
+``ResStep``         C      the order in a   0                count so far    0         0            none                          none
+                           pre-scan,                         in a pre-scan,
+                           otherwise 0                       otherwise 0
+``ResUncross``      D      volume bits      uncross price    volume bits     0         0            none                          ``FeedUncross``
+                           [63:32]                           [31:0]
+==================  =====  ===============  ===============  ==============  ========  ===========  ============================  ======================
 
 The header record is laid out as follows.
 
@@ -899,9 +970,30 @@ Bits        Field               Content
 
 A header record is the first record of every 4 KB page, and the ring begins
 on a page. An input record that would start in the last 16-byte unit of a
-page is moved to the next page, and that unit is filled with the first half
-of a header record (tag FF). No record therefore crosses a page or the end
-of the ring.
+page is moved to the next page, and that unit is filled with a pad, which
+is the first half of a header record. No record therefore crosses a page or
+the end of the ring.
+
+A reader classes the ring in 16-byte units. The first two units of every
+page hold its header record, and the unit after the first unit of an input
+record holds that record's second half. Every other unit is classed by its
+first byte, as listed below. The replay reader classes units in the same
+way.
+
+==========  ==============================================================
+First byte  Unit
+==========  ==============================================================
+00 to 7F    first half of an input record, the byte being its message type
+80 to FE    result record, ``JrnResultTag`` (80) plus the result kind
+FF          pad (``JrnHeaderTag``), skipped and not counted as a record
+==========  ==============================================================
+
+The result kinds run from 0 to D, so a result record starts with 80 to 8D
+and never with FF. An input record always starts with a type below 80.
+Ingress rejects every other type from a gateway before sequencing, the
+doorbell refuses it from the mailbox (section 3.3), and the messages that
+the engine makes itself (disconnect mass cancels, session-down messages and
+indicative requests) have types below 80.
 
 ``RegWritePtr`` is where the next record goes. ``RegCommitPtr`` is the end
 of the last whole record covered by OKAY responses in order. The writer
@@ -910,7 +1002,9 @@ minus ``RegHostReadPtr``) modulo the ring size reaches the ring size minus
 64, so it never fills the last 16 bytes before the host read pointer.
 
 After an error response, no new burst starts until every outstanding write
-has been answered. Then only the bursts without an OKAY are sent again, and
+has been answered. A burst whose address is offered in the cycle after the
+error response can still start, and its response is awaited with the
+others. Then only the bursts without an OKAY are sent again, and
 ``journal_retry`` counts each burst sent again. When a retry round fails
 after as many rounds as the retry limit of ``RegJournalCtrl``, with no
 commit between them, the writer stops.
@@ -1059,11 +1153,18 @@ Address  Register              Access  Reset        Content
 =======  ====================  ======  ===========  ==================================================
 
 The mailbox holds one frame. A doorbell queues the eight data words as one
-admin frame, which the sequencer stamps with ``time_i``. A doorbell while the
-mailbox is full, or during the initialization walk, is refused with
-``pslverr`` and the frame is not queued. A ``RegCodRequest`` write is
-refused with ``pslverr`` while an earlier request is pending or during the
-initialization walk.
+admin frame, which the sequencer stamps with ``time_i``. A doorbell that is
+refused with ``pslverr`` (section 3.3) queues nothing and leaves the
+mailbox, with any frame it holds, and the data words as they were, so
+nothing of its frame is sequenced or journaled. The type byte is checked
+because the journal takes every unit that starts with a byte of 80 or above
+for a result record or a pad (section 7.3).
+
+A cancel-on-disconnect request is pending from its write until control
+takes it. Control takes it when no retired session definition waits to be
+applied and no step of a walk is in progress. During a walk it therefore
+takes the request between two sessions of the walk, and the request does
+not wait for the walk to end.
 
 When ``RegIndicative`` is nonzero, control queues one ``MsgIndicative`` at
 every interval for each instrument in call whose book has changed since its
@@ -1074,10 +1175,14 @@ last one has not retired. These messages share the control port with the
 mailbox, which has priority. An indicative frame carries only its type and
 the instrument.
 
-A session is appended to its port's cancel-on-disconnect list when it is
-defined, and a redefinition on the same port keeps its place. A session
-defined again during a walk of its port's list, after it had moved to
-another port and back, can be sent twice.
+A session is appended to the end of its port's cancel-on-disconnect list
+when it is defined with its enable bit set and a port below NumPorts. A
+redefinition on the same port keeps its place, a definition on another port
+moves the session to the end of that port's list, and any other definition
+removes it from its list. A session that has moved away and back is
+therefore walked at its new place. When it moves away and back during a
+walk of its port's list, after the walk has passed it, it can be sent
+twice.
 
 8.2 Interrupts
 --------------
@@ -1111,7 +1216,7 @@ i    Counter                 Counts
 1    ``ingress_reject``      frames rejected by ingress
 2    ``ingress_duplicate``   duplicates dropped
 3    ``ingress_throttled``   frames rejected by a token bucket
-4    ``heartbeat``           heartbeats received
+4    ``heartbeat``           heartbeats accepted
 5    ``late_frame``          entries raised to the watermark
 6    ``release_msg``         messages released
 7    ``front_reject``        messages rejected in the front pipeline
@@ -1130,6 +1235,11 @@ record that covers the aggressor and the resting order. An uncross executes
 the buy side and the sell side as separate sweeps, so every order it fills
 has its own record. Self-trade cancels and reductions are not fills.
 
+Messages injected by replay are counted in ``release_msg``,
+``front_reject``, ``fill`` and ``retire_msg`` as live messages are.
+``feed_event`` counts the events sent on the feed, ``FeedTime`` included,
+so the events that replay suppresses are not counted.
+
 The ingress rejects are also counted by reason, summed over the ports. The
 counter of reason code r (``RsnMalformed`` 01 to ``RsnFutureTimestamp`` 08)
 has its low word at 0200 + 8(r - 1). Each port p has two counters, listed
@@ -1144,8 +1254,9 @@ Offset     Counter         Counts
                            ``ingress_reject``
 =========  ==============  ==================================================
 
-Heartbeats and dropped duplicates are in neither port counter. Addresses
-past the last port are unmapped.
+Accepted heartbeats and dropped duplicates are in neither port counter,
+and a rejected heartbeat is counted as a rejected frame. Addresses past the
+last port are unmapped.
 
 9 Reason Codes
 ==============
@@ -1185,7 +1296,8 @@ Reason                     Value  Source     Meaning
 ``RsnMinQtyUnmet``         24     book       minimum quantity not available
 ``RsnUnknownOrder``        25     book       named order not live on the instrument for
                                              the session
-``RsnNoLiquidity``         29     book       nothing to match
+``RsnNoLiquidity``         29     book       not sent (a market order that finds
+                                             nothing to match is cancelled, section 6.5)
 ``RsnRequested``           40     cancel     cancel requested
 ``RsnIocRemainder``        41     cancel     IOC remainder
 ``RsnMarketRemainder``     42     cancel     market order remainder
@@ -1261,3 +1373,10 @@ after reset has global sequence number 1, every channel sequence number
 restarts at 1, every session is undefined and every instrument is
 undefined. Messages in flight at reset are lost, and the host restores the
 state by replay.
+
+``rst_ni`` is also the reset of the AXI4, AXI4-Stream and APB4 interfaces,
+because each AMBA interface has one reset, so their peers must be reset
+with the engine. This holds for the reset before a replay (section 7.4) as
+well. A reset of the engine alone would leave a journal burst in the
+interconnect with write beats or a response outstanding that the engine no
+longer expects.
