@@ -121,7 +121,9 @@ Control                           ``crl_control``     APB4 registers, counters, 
 The top level is ``crl_engine``. The common cells are ``crl_ram_1rw``,
 ``crl_ram_1r1w``, ``crl_fifo``, ``crl_skid``, ``crl_rr_arb``, ``crl_ffs`` and
 ``crl_mul32``. Every RAM larger than a few hundred bits sits behind one of
-the two RAM wrappers.
+the two RAM wrappers. ``crl_skid`` is a two-entry skid buffer with a
+registered ready. No unit instantiates it in any build, and it is tested
+alone.
 
 4 Message Flow
 ==============
@@ -147,7 +149,8 @@ number is a gap, which is rejected and leaves the expected number unchanged.
 Back-to-back messages of one session are forwarded through the
 read-modify-write.
 
-Heartbeats only advance the port watermark. A session-down frame disables the
+An accepted heartbeat advances the port's previous timestamp and its
+watermark and is not sequenced. A session-down frame disables the
 session at ingress, so its later frames are rejected. When the session has
 cancel-on-disconnect enabled, a session mass cancel carrying the frame's
 timestamp enters the port queue behind every frame the session sent before.
@@ -873,13 +876,16 @@ over orders of other instruments without an op. The session-list arrays
 are read with a latency of two cycles. The walker reads in every other
 cycle counted from its head read, and the next link of an entry is read in
 the cycle its own read returns, so the walker visits one entry every 2
-cycles while the FIFO has room. Every entry in the FIFO becomes one walk cancel, 4 cycles per
-order, and the message ends with ``ResMassDone`` and the count. A walk of
-one instrument spends the same 2 cycles on each entry it passes over. The
-mass-cancel target counts the entries that a walk visits, so with k orders
-of another instrument between two cancelled ones a walk of one instrument
-takes 4 cycles per cancelled order while k is at most 1 and 2(k + 1) cycles
-for larger k.
+cycles while the FIFO has room. Every entry in the FIFO becomes one walk
+cancel, 4 cycles per order, and the message ends with ``ResMassDone`` and
+the count.
+
+The mass-cancel target is 4 cycles per cancelled order. A walk of one
+instrument spends the same 2 cycles on each entry of another instrument
+that it passes over, so with k such entries between two cancelled orders a
+cancelled order costs 2(k + 1) cycles. The walk meets the target for k up
+to 1 and misses it for larger k (4.00 cycles at k = 1 and 8.00 at k = 3,
+measured by ``book_mass_session_gap1`` and ``book_mass_session_gap3``).
 
 The order pool keeps the session lists in four arrays, each read with a
 latency of two cycles: the list row of each session (head, head
@@ -1255,8 +1261,10 @@ Admin instrument mass cancel       4 cycles per order  4.00                    t
                                                                                default
 Session mass cancel, one           4 cycles per order  4.00                    book_mass_session_one_inst
 instrument
-Session mass cancel, one           4 cycles per        2.00                    book_mass_session_gap1, also gap3
-instrument, gaps in the list       visited order
+Session mass cancel, one           4 cycles per order  4.00, 8.00              book_mass_session_gap1, gap3
+instrument, 1 or 3 orders of
+another instrument between
+cancelled ones
 Auction scan step                  none                12.00                   top_auction_rate_check
 Uncross fill, each side            4 cycles per fill   4.00                    top_auction_rate_check
 Sequencer release, 17 inputs       4 cycles            2.83                    seq_release_rate_17
