@@ -1071,7 +1071,7 @@ class crl_tb_model;
   // slots held are those of resting orders, in any trading state
   function bit holds_slots(int instrument);
     foreach (orders[slot])
-      if (orders[slot].in_use && orders[slot].instrument == instrument) return 1'b1;
+    if (orders[slot].in_use && orders[slot].instrument == instrument) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -1132,6 +1132,12 @@ class crl_tb_model;
   // Entry point
   // --------------------------------------------------------------------------
 
+  // A type byte at or above JrnResultTag would start the input record with a
+  // result or header tag, so the doorbell of such a frame is refused
+  function bit doorbell_refused(crl_frame_t frame);
+    return frame.header.msg_type >= JrnResultTag;
+  endfunction
+
   function void process(crl_frame_t frame);
     crl_body_mass_t mass;
     int             instrument;
@@ -1167,7 +1173,7 @@ class crl_tb_model;
         admin_ack();
         if (frame.header.session < cfg.NumSessions) session_down[frame.header.session] = 1'b1;
       end
-      default:          results.push_back(blank(ResNone, 0));
+      default:          reject(RsnMalformed);
     endcase
     results[$].flags.last = 1'b1;
 
