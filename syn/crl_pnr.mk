@@ -32,8 +32,16 @@ export NUM_CORES           ?= 2
 # parasitics, and the report unit still ended up to 22 ps short at its
 # regfile write-data pins after detailed routing. Hold repair inserts no
 # buffer that would make setup fail, so in the other units the margin only
-# adds delay buffers on paths that are already short.
+# adds delay buffers on paths that are already short. The auction unit has
+# no macro, and nearly every register of its scan pipeline is loaded from a
+# register or an input with less than 40 ps of hold slack, so at 40 ps the
+# resizer stops at its buffer limit of a fifth of the cells. It aims 20 ps
+# above zero.
+ifeq ($(CRL_UNIT),auction)
+export HOLD_SLACK_MARGIN    = 20
+else
 export HOLD_SLACK_MARGIN    = 40
+endif
 
 # Reset recovery and removal are timed from clock tree synthesis on
 export PRE_CTS_TCL          = $(CRL_ROOT)/syn/crl_reset_timing.tcl
