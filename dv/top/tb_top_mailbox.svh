@@ -45,9 +45,8 @@ task refuse_tagged(logic [7:0] tags[$]);
   end
 endtask
 
-// Nothing of a refused frame reaches the ring, the counters or the outputs.
-// The front reject counter is compared only where the ring has no reject.
-task expect_nothing_queued(int unsigned messages, bit count_rejects);
+// Nothing of a refused frame reaches the ring, the counters or the outputs
+task expect_nothing_queued(int unsigned messages);
   wait_cycles(2000);
   drain(100_000, "the refused doorbells");
   if (scoreboard.messages != messages)
@@ -57,7 +56,7 @@ task expect_nothing_queued(int unsigned messages, bit count_rejects);
   expect_reg("COMMIT_PTR", 32'(ring_end()));
   expect_counter("RELEASE_MSG", longint'(scoreboard.messages));
   expect_counter("RETIRE_MSG", longint'(scoreboard.messages));
-  if (count_rejects) expect_counter("FRONT_REJECT", 0);
+  expect_counter("FRONT_REJECT", longint'(scoreboard.count_front_reject));
   expect_counter("FEED_EVENT", longint'(scoreboard.feed_log.size()));
 endtask
 
@@ -99,7 +98,7 @@ task test_admin_record_types();
 
   // Refused doorbells
   refuse_tagged(tags);
-  expect_nothing_queued(5, 1'b1);
+  expect_nothing_queued(5);
 
   // A state change, an unknown type below the tags and a sell of 2 into the
   // buy, with one more tag refused while the sell is in flight. The sell
@@ -118,7 +117,7 @@ task test_admin_record_types();
   expect_gseq("the sell", journal_gseq(1, sell_seq, MsgNewOrder), 8);
   expect_records("record types, sell of 2", 8,
                  '{record_of_kind(ResFill, buy_id, 1001, 2, SideBuy)});
-  expect_nothing_queued(8, 1'b0);
+  expect_nothing_queued(8);
 
   // Reset and replay of the ring up to the commit pointer
   end_offset = ring_end();
