@@ -459,8 +459,12 @@ List                   Content
                        the session-list next-link bypass (``book_session_next_bypass``,
                        and ``book_session_cancel_pairs_long``, which prints per round
                        whether it made the bypass), level totals across 2^32 after
-                       reduces, cancels and a walk (``book_core_named_wide``)
-                       and books kept uncrossed outside call (``book_state_cross``)
+                       reduces, cancels and a walk (``book_core_named_wide``),
+                       the session mass cancel of one instrument with other
+                       instruments' orders between (``book_mass_session_gap1`` and
+                       ``book_mass_session_gap3``, also at the default and large
+                       builds) and books kept uncrossed outside call
+                       (``book_state_cross``)
 ``journal.list``       reorder buffer, journal writer and replay reader with 1, 16 and 32
                        messages in flight
 ``back.list``          formatter and control
@@ -476,7 +480,8 @@ List                   Content
                        the equality, self-trade in mid-sweep, FOK and minimum
                        quantity at exactly the quantity available, uncross volume
                        ending on an order, level totals across 2^32 and a seeded
-                       random test aimed at book edges
+                       random test aimed at book edges, and the mailbox record
+                       type test (section 6.8)
 ``core.list``          directed uncross and wide-level tests, an uncross behind a sweep,
                        books whose uncross needs all four running sums, the mass
                        cancel rate over lone icebergs, the auction rate checks,
@@ -485,7 +490,8 @@ List                   Content
                        builds, at the small and default builds, and replay on a
                        third seed
 ``min.list``           random traffic, the error test, pool exhaustion and auction
-                       rounds at the two minimum-range builds
+                       rounds at the two minimum-range builds, and the mailbox record
+                       type test at the build with one message in flight
 ``signoff.list``       the five formal properties and the release order invariants and
                        slot contract as concurrent assertions
 ``cover.list``         directed tests that hit test-plan cover points (section 8.3)
@@ -554,10 +560,31 @@ named in the design review table.
 6.4 Known Failing Tests
 -----------------------
 
-The tests in ``dv/tests/known_failing.txt`` are run and reported but do not
-fail CI. In this release it holds the three ``top_scan_slot_use`` runs and
-``book_session_cancel_pairs``, each with its reason, and the README lists
-them with the known issues.
+The runs listed in ``dv/tests/known_failing.txt`` are run and reported but
+do not fail CI. Each line names a test, the seeds it excuses, one or more
+regular expressions and the reason. A failing run of a listed seed is known
+failing only when each of its ERROR and FATAL lines matches one of the
+expressions and each expression matches one of those lines. The
+expressions name the failure and the closing error count of the bench, so
+a second failure in the run, a failure on another seed, a time-out, a crash
+or a broken build fails ``make test``. A listed run is given a Verilator
+error limit of 100, so it does not stop at its first ``$error`` and the
+checks after the named failure are run as well. The runs listed in this
+release are given below, each on seed 1.
+
+====================================  ==============================================
+Test                                  Failure named
+====================================  ==============================================
+``top_scan_slot_use``                 0.9396 of the op slots beside scans apart
+``top_scan_slot_use_default``         0.9398 of the op slots beside scans apart
+``top_scan_slot_use_large``           0.9799 of the op slots beside scans apart
+``book_session_cancel_pairs``         no round made the next-link bypass
+``book_mass_session_gap3``            8.00 cycles per cancelled order, target 4.00
+``book_mass_session_gap3_default``    8.00 cycles per cancelled order, target 4.00
+``book_mass_session_gap3_large``      8.00 cycles per cancelled order, target 4.00
+====================================  ==============================================
+
+The README lists them with the known issues.
 
 6.5 Soak Tests
 --------------
@@ -659,6 +686,30 @@ last indicative and the uncross price and volume are compared with the
 model's uncross of the book, the uncross must run at least one scan step
 and leave no crossed book, and every fill is checked by the scoreboard. At
 least two indicatives per round must be journaled.
+
+6.8 Mailbox Frames Typed as Record Tags
+---------------------------------------
+
+The first byte of a journal unit tells its kind, so the doorbell of a
+mailbox frame whose type byte is 80 or above is refused with ``pslverr``
+and queues nothing. The model applies this rule, and
+``top_admin_record_types`` checks it at the small, default and
+minimum-range builds. The test defines instrument 0 and sessions 0 and 1
+and rests a buy of 5 at 1001 as message 5. It then rings the doorbell of a
+trading state change with the types 80, 8D, 8E, FE and FF. Each doorbell
+must end with ``pslverr`` and leave ``RegMailboxCtrl`` at zero, the
+mailbox-full bit of ``RegStatus`` clear and the data words as written. The
+write and commit pointers, the release, retire, front reject and feed
+counters and the journal must not move. A state change, a frame of the
+unknown type 7F and a sell of 2 into the buy must then be messages 6, 7
+and 8, with the 7F frame rejected with ``RsnMalformed`` and counted as a
+front reject, and one more type is refused while the sell is in flight.
+The engine is then reset and the ring is replayed up to the commit
+pointer. Replay must end without divergence, with ``RegStatus`` 00000005
+and ``RegReplaySeqLow`` 8. A refused doorbell, a state change as message 9
+and a sell of 3 that fills the rest of the buy as message 10 follow. The
+control unit test ``control_mailbox`` also rings the doorbell with each of
+the five types and checks that nothing reaches the control port.
 
 7 Mutants
 =========
