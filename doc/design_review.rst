@@ -451,9 +451,9 @@ the terms of section 1.
        book_session_fill_neighbours, book_session_walk_unlinked,
        book_session_next_bypass, book_session_next_bypass_default,
        book_session_cancel_pairs, book_session_place_cancel, top_review_p1
-     - covered, passes (2.00 cycles per visited order, which is 4.00 per
-       cancelled order with one foreign order between and 8.00 with three,
-       a known issue; top_review_p1 4.00 at three builds). Seed 1 of
+     - covered, passes (4.00 cycles per cancelled order with one foreign
+       order between and 8.00 with three, which fails as a known issue;
+       top_review_p1 4.00 at three builds). Seed 1 of
        book_session_cancel_pairs fails (known issue) because it never makes
        the next-link bypass, which book_session_next_bypass makes
    * - T11
@@ -653,12 +653,14 @@ rows B1 to B6.
        cancelled order at 2 cycles each, 8 cycles per cancelled order
        against 6.44 before.
      - medium
-     - None. The mass-cancel figure counts the orders that the walk visits
-       (Corella-ME Architecture, section 6), and the walk visits one every
-       2 cycles. The cost per cancelled order is listed as a known issue.
+     - None. The walk visits one entry every 2 cycles, so a cancelled
+       order costs 2(k + 1) cycles with k foreign orders between, and the
+       target of 4 cycles per cancelled order is missed for k above 1
+       (Corella-ME Architecture, section 4.5.6). It is listed as a known
+       issue.
      - book_mass_session_gap1, book_mass_session_gap3
-     - covered, passes (2.00 cycles per visited order, 8.00 per cancelled
-       order at three foreign orders)
+     - covered, 4.00 cycles per cancelled order at one foreign order
+       between, 8.00 at three, which fails (known issue)
    * - B1
      - The core loaded separate bitmap read and write row registers, and
        the ladder chose between them and then the start-up walk row, so
@@ -1206,3 +1208,95 @@ compare, and found no fault.
        before the register.
      - ``make synth`` (port paths), ``syn/run unit control``
      - not changed
+
+11 Journal Tags and Port Minima
+===============================
+
+The admin mailbox queued any type byte, so a frame typed 80 to FF was
+sequenced, rejected in the front and journaled with an input record that
+a reader of the ring takes for a result or header record. The doorbell now
+refuses such a frame. The layouts of the units credited every input with
+5 % of the period as its minimum delay, more than a neighbour's flop gives
+at the fast corner, so every input now takes 32 ps and the six units laid
+out before were laid out again. A reviewer who had only the requirements
+and the two changed rules worked cases through them, and rows J2, H2 and
+H4 are its findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 36 8 31 14 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - J1
+     - The mailbox holds a trading state change whose type byte is 80 and
+       the doorbell is rung. The frame is sequenced as message 6, rejected
+       with ``RsnMalformed`` and journaled with an input record that
+       starts with 80. A replay of the ring halts with a divergence at
+       message 5, and the same holds for 8D, 8E, FE and FF.
+     - serious
+     - A doorbell is refused with ``pslverr`` while the type byte is 80 or
+       above, and nothing is queued. The journal writer asserts that every
+       input record starts below 80.
+     - top_admin_record_types(_default), top_min_admin_record_types,
+       control_mailbox, which failed before the fix
+     - covered, passes
+   * - J2
+     - With the refusal built, the interface still listed only a full
+       mailbox and the initialization walk as reasons to refuse a
+       doorbell, and said that an unknown admin type is rejected with
+       ``RsnMalformed``.
+     - medium
+     - Corella-ME Interface, sections 3.3, 6.3, 7.3 and 8.1, state the
+       refusal and how a reader classes a ring unit by its first byte.
+     - document only
+     - fixed in the interface
+   * - H1
+     - A unit laid out alone took 93.8 ps as the minimum delay of every
+       input, which the hold check credits to the driver. The auction's
+       level entries and the ladder's requests come straight from the
+       matching core's flops, which give 36.5 ps (DFFASRHQNx1) to 46.2 ps
+       (DFFHQx4) at the fast corner at their smallest slew and load, so
+       the fast-corner hold slack of +18.0 ps and +30.7 ps that the two
+       layouts reported rested on credit the driver does not give.
+     - serious
+     - Every input takes 32 ps, the fastest clock-to-output of any flop of
+       the library at the fast corner. The ladder, instrument, dispatch,
+       control, auction and report units were laid out again.
+     - ``syn/run pnr`` of the six units, ``make netlist-reset`` and
+       ``make netlist-test`` with each unit
+     - see the README's layout table
+   * - H2
+     - The auction's level entry ports took a maximum delay of 69 ps, the
+       slow-corner delay of DFFHQNx1 at its smallest slew and load. The
+       entry registers have no reset and map to DFFHQx4, which gives 93 to
+       104 ps there, and a flop of that kind with its output buffer
+       arrived after 135 ps on a routed unit.
+     - medium
+     - The entry ports take a maximum of 150 ps.
+     - ``syn/run pnr auction``
+     - see the README's layout table
+   * - H3
+     - The auction's layout with a hold repair margin of 40 ps stopped at
+       clock tree synthesis: 4,565 endpoints had less than 40 ps of hold
+       slack, and the resizer reached its limit of 5,965 buffers with the
+       worst at 38.2 ps.
+     - medium
+     - The auction unit, which has no macro, repairs hold to 20 ps above
+       zero.
+     - ``syn/run pnr auction``
+     - see the README's layout table
+   * - H4
+     - The port delays are taken from the clock pin of one register of the
+       unit, so a driver in another unit whose clock arrives earlier gives
+       its data earlier than the minimum credits. An output minimum of 0
+       only shows that an output changes after that clock.
+     - minor
+     - None. Skew between the clock trees of units is not known until the
+       units are placed together.
+     - none
+     - not changed, a known issue
