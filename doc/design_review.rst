@@ -1269,7 +1269,8 @@ H4 are its findings.
        control, auction and report units were laid out again.
      - ``syn/run pnr`` of the six units, ``make netlist-reset`` and
        ``make netlist-test`` with each unit
-     - see the README's layout table
+     - covered, passes. The six units close hold at +6.7 to +38.2 ps at
+       the fast corner
    * - H2
      - The auction's level entry ports took a maximum delay of 69 ps, the
        slow-corner delay of DFFHQNx1 at its smallest slew and load. The
@@ -1279,7 +1280,7 @@ H4 are its findings.
      - medium
      - The entry ports take a maximum of 150 ps.
      - ``syn/run pnr auction``
-     - see the README's layout table
+     - covered, passes at +115.6 ps setup at the slow corner
    * - H3
      - The auction's layout with a hold repair margin of 40 ps stopped at
        clock tree synthesis: 4,565 endpoints had less than 40 ps of hold
@@ -1289,7 +1290,8 @@ H4 are its findings.
      - The auction unit, which has no macro, repairs hold to 20 ps above
        zero.
      - ``syn/run pnr auction``
-     - see the README's layout table
+     - covered, passes with 971 hold buffers and +21.6 ps and +19.9 ps of
+       hold at the slow and fast corners
    * - H4
      - The port delays are taken from the clock pin of one register of the
        unit, so a driver in another unit whose clock arrives earlier gives
