@@ -882,7 +882,8 @@ Rows V3 and V4 were found by the black-box probe tests of the top level.
      - The layout constraints give the four entry inputs the flop delay
        when the auction unit is the design, with the reason in the SDC.
      - ``syn/run unit auction`` and ``syn/run pnr auction`` (the layout
-       passes at +169.7 ps at the slow corner)
+       passes at +115.6 ps at the slow corner with the entry delay of
+       row H2)
      - covered, passes
    * - E2
      - The plan's test list left out the uncross behind a sweep (row T7),
@@ -1197,12 +1198,13 @@ compare, and found no fault.
      - The flow repairs hold to 40 ps above zero (``HOLD_SLACK_MARGIN`` in
        syn/crl_pnr.mk).
      - ``syn/run pnr report``
-     - covered, passes. BC hold is +6.4 ps at that pin
+     - covered, passes. BC hold is +6.7 ps at that pin
    * - M4
      - The control unit's APB read data leaves ``u_regs.read_data_q``
        through 22 cells to the engine's ``apb_rsp_o``, which has +46 ps
-       in ``make synth`` (+27 ps on an earlier state) and +29.0 ps after
-       routing the unit alone.
+       in ``make synth`` (+27 ps on an earlier state). The unit laid out
+       alone closes setup at +30.7 ps on a path from ``apb_req_i`` to
+       ``apb_rsp_o``.
      - minor
      - No change yet. The figure is positive, and the read mux belongs
        before the register.
