@@ -143,8 +143,9 @@ data pins and macro inputs at the slow corner, at 1,876 ps. It also gives
 each unit's worst register-to-register path and its worst path that
 crosses the unit's boundary (port paths, which include the paths to and
 from the engine's own ports). No cell is placed, so wires have zero length.
-Its last run was made on this version's RTL. Synthesis took 37 min
-(2.7 GB peak) beside a CI run and the timing script 10 min (8.9 GB peak).
+Its last run was made on this version's RTL before the mailbox's type
+check, which adds one term to control's doorbell refusal, and was not
+repeated after it. Synthesis took 37 min (2.7 GB peak) beside a CI run and the timing script 10 min (8.9 GB peak).
 It ended with 1,073,993 cells after synthesis, 145,060 buffers added by the
 repair and 1,637 fakeram and fakeregfile macros of 3,554,390 um2, with no
 slew, capacitance or fanout violation left, and every unit met the clock.
@@ -190,7 +191,8 @@ row after the arithmetic, and leaves one carry chain in each c8 and c9
 sum, with no RAM offset, issue slot or latency moved.
 
 `syn/run synth small` and `syn/run synth min` ran the same steps on the
-small corner and the minimum-range build. On this version's RTL the small
+small corner and the minimum-range build, also before the mailbox's type
+check. On that RTL the small
 corner fails in the matching core at -68.9 ps over 3 endpoints, on a path
 of 47 cells from the c9 stage register to the result record register
 (`u_pipe.result_o`), and the minimum-range build passes with +164.3 ps in
