@@ -1071,7 +1071,7 @@ class crl_tb_model;
   // slots held are those of resting orders, in any trading state
   function bit holds_slots(int instrument);
     foreach (orders[slot])
-    if (orders[slot].in_use && orders[slot].instrument == instrument) return 1'b1;
+      if (orders[slot].in_use && orders[slot].instrument == instrument) return 1'b1;
     return 1'b0;
   endfunction
 

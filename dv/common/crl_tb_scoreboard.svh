@@ -253,16 +253,16 @@ class crl_tb_scoreboard;
     int unsigned value;
   } tb_reg_change_t;
 
-  logic           [63:0] now_time;
-  tb_port_item_t         port_log              []   [$];
-  int unsigned           port_frames           [];
-  int unsigned           port_released         [];
-  logic           [63:0] port_clear_time       [];
-  tb_reg_change_t        idle_bound_log        [$ ];
-  tb_reg_change_t        skew_log              [$ ];
-  tb_reg_change_t        cod_log               [$ ];
-  logic           [63:0] disconnect_entry[int];
-  int unsigned           disconnects_checked;
+  logic            [ 63:0] now_time;
+  tb_port_item_t           port_log                        [][$];
+  int unsigned             port_frames                     [];
+  int unsigned             port_released                   [];
+  logic            [ 63:0] port_clear_time                 [];
+  tb_reg_change_t          idle_bound_log                  [ $];
+  tb_reg_change_t          skew_log                        [ $];
+  tb_reg_change_t          cod_log                         [ $];
+  logic            [ 63:0] disconnect_entry[int];
+  int unsigned             disconnects_checked;
 
 
   function new(crl_cfg_t configuration);
@@ -321,14 +321,14 @@ class crl_tb_scoreboard;
     foreach (count_accept[i]) count_accept[i] = 0;
     foreach (count_reject[i]) count_reject[i] = 0;
     count_reason.delete();
-    count_duplicate     = 0;
-    count_throttled     = 0;
-    count_heartbeat     = 0;
-    count_late          = 0;
-    count_front_reject  = 0;
-    count_fill          = 0;
-    count_feed          = 0;
-    report_drops        = 0;
+    count_duplicate    = 0;
+    count_throttled    = 0;
+    count_heartbeat    = 0;
+    count_late         = 0;
+    count_front_reject = 0;
+    count_fill         = 0;
+    count_feed         = 0;
+    report_drops       = 0;
     disconnects_checked = 0;
     forget_ports();
   endfunction
@@ -361,9 +361,7 @@ class crl_tb_scoreboard;
     count_frame(sent);
     log_receipt(sent);
     if (sent.port < cfg.NumPorts && port_failed[sent.port] && sent.expectation == ExpSilent &&
-        reject_reported(
-            sent
-        ))
+        reject_reported(sent))
       report_drops++;
     if (sent.frame.header.msg_type == MsgSessionDown && sent.expectation == ExpSequenced)
       sent.frame = disconnect_frame(sent.frame);
@@ -422,12 +420,12 @@ class crl_tb_scoreboard;
     tb_port_item_t item;
     if (sent.port >= cfg.NumPorts) return;
     if (sent.expectation == ExpSequenced) port_frames[sent.port]++;
-    item.time_ns = now_time;
-    item.stamp = sent.frame.timestamp;
+    item.time_ns  = now_time;
+    item.stamp    = sent.frame.timestamp;
     item.accepted = sent.expectation == ExpSequenced ||
                     (sent.expectation == ExpSilent && sent.reason == RsnNone &&
                      sent.frame.header.msg_type == MsgHeartbeat);
-    item.frame = port_frames[sent.port];
+    item.frame    = port_frames[sent.port];
     port_log[sent.port].push_back(item);
   endfunction
 
@@ -509,11 +507,10 @@ class crl_tb_scoreboard;
 
     // Control port: mailbox frames in order. An indicative request comes
     // from the mailbox too, or else from the periodic indicative timer.
-    from_mailbox   = 1'b0;
+    from_mailbox = 1'b0;
     if (port == cfg.NumPorts) begin
-      if (message.frame.header.msg_type == MsgIndicative && (admin.size() == 0 || !same_request(
-              message.frame, admin[0]
-          )))
+      if (message.frame.header.msg_type == MsgIndicative &&
+          (admin.size() == 0 || !same_request(message.frame, admin[0])))
         return;
       if (admin.size() == 0 || !same_request(message.frame, admin[0])) begin
         tb_error($sformatf(
@@ -652,13 +649,13 @@ class crl_tb_scoreboard;
   // cause older than the session's previous disconnect is spent, because
   // the session was disabled then.
   function void check_disconnect(tb_jrn_msg_t message, int unsigned port);
-    crl_seq_flags_t        flags;
-    int                    session;
-    int unsigned           released;
-    logic           [63:0] stamp;
-    logic           [63:0] causes   [$];
-    string                 kinds    [$];
-    string                 tried;
+    crl_seq_flags_t         flags;
+    int                     session;
+    int unsigned            released;
+    logic            [63:0] stamp;
+    logic            [63:0] causes  [$];
+    string                  kinds   [$];
+    string                  tried;
     flags    = message.frame.header.flags;
     session  = int'(message.frame.header.session);
     released = port_released[port];
@@ -683,9 +680,9 @@ class crl_tb_scoreboard;
       if (slot >= 0 && (!port_log[port][slot].accepted || port_log[port][slot].frame != released))
         continue;
       if (slot < 0 && released != 0) continue;
-      raw  = (slot < 0) ? '0 : port_log[port][slot].stamp;
-      from = (slot < 0) ? '0 : port_log[port][slot].time_ns;
-      ends = now_time;
+      raw   = (slot < 0) ? '0 : port_log[port][slot].stamp;
+      from  = (slot < 0) ? '0 : port_log[port][slot].time_ns;
+      ends  = now_time;
       for (int next = slot + 1; next < int'(port_log[port].size()); next++) begin
         if (port_log[port][next].accepted) begin
           ends = port_log[port][next].time_ns;
@@ -698,24 +695,16 @@ class crl_tb_scoreboard;
         if (disconnect_entry.exists(session) && causes[i] + LinkSlackNs < disconnect_entry[session])
           continue;
         entry = (causes[i] > from) ? causes[i] : from;
-        if (flags.late ? (stamp > raw && stamp + LinkSlackNs >= skew_floor(
-                entry
-            ) && stamp <= skew_floor(
-                now_time
-            ) + LinkSlackNs) : (stamp == raw && raw + LinkSlackNs >= skew_floor(
-                entry
-            ))) begin
+        if (flags.late ? (stamp > raw && stamp + LinkSlackNs >= skew_floor(entry) &&
+                          stamp <= skew_floor(now_time) + LinkSlackNs) :
+                         (stamp == raw && raw + LinkSlackNs >= skew_floor(entry))) begin
           disconnects_checked++;
           disconnect_entry[session] = entry;
           return;
         end
         if (tried.len() < 400)
-          tried = {
-            tried,
-            $sformatf(
-                " [%s at %0d: stamp %0d, floor %0d]", kinds[i], causes[i], raw, skew_floor(entry)
-            )
-          };
+          tried = {tried, $sformatf(" [%s at %0d: stamp %0d, floor %0d]", kinds[i], causes[i], raw,
+                                    skew_floor(entry))};
       end
     end
     tb_error($sformatf(
@@ -963,7 +952,7 @@ class crl_tb_scoreboard;
   endfunction
 
   function void push_feed(tb_feed_t feed, int channel, tb_jrn_msg_t message,
-                          longint unsigned commit);
+                         longint unsigned commit);
     tb_exp_feed_t item;
     if (!feed_channel_seq.exists(channel)) feed_channel_seq[channel] = 0;
     feed_channel_seq[channel]++;
@@ -982,18 +971,18 @@ class crl_tb_scoreboard;
   // another one
   function void add_feed(crl_feed_type_e event_type, tb_jrn_msg_t message, crl_result_t result,
                          logic [7:0] flags, logic [31:0] order_field, logic [31:0] first_value,
-                         logic [31:0] second_value, logic [63:0] imbalance, longint unsigned commit,
-                         int channel = -1);
+                         logic [31:0] second_value, logic [63:0] imbalance,
+                         longint unsigned commit, int channel = -1);
     tb_feed_t    feed;
     logic [31:0] upper;
     if (channel < 0) channel = int'(model.inst_def[result.instrument].channel);
     upper = message.frame.timestamp[63:32];
 
     if (!feed_channel_upper.exists(channel) || feed_channel_upper[channel] != upper) begin
-      feed                        = '0;
-      feed.event_type             = FeedTime;
-      feed.instrument             = 16'(result.instrument);
-      feed.time_offset            = upper;
+      feed                       = '0;
+      feed.event_type            = FeedTime;
+      feed.instrument            = 16'(result.instrument);
+      feed.time_offset           = upper;
       feed_channel_upper[channel] = upper;
       push_feed(feed, channel, message, commit);
     end
@@ -1013,8 +1002,8 @@ class crl_tb_scoreboard;
   // Flags of an event that names a resting order
   function logic [7:0] order_flags(crl_result_t result);
     logic [7:0] flags;
-    flags              = '0;
-    flags[FeedBitSide] = result.flags.side;
+    flags               = '0;
+    flags[FeedBitSide]  = result.flags.side;
     return flags;
   endfunction
 
@@ -1150,7 +1139,7 @@ class crl_tb_scoreboard;
   endfunction
 
   function void observe_feed(tb_feed_t feed, int unsigned beats, int unsigned tdest,
-                             longint unsigned when);
+                            longint unsigned when);
     tb_obs_feed_t item;
     item.feed      = feed;
     item.beats     = beats;
@@ -1739,12 +1728,12 @@ class crl_tb_scoreboard;
     foreach (ingress_rejects[i])
     if (ingress_rejects[i].port >= cfg.NumPorts || !port_failed[ingress_rejects[i].port])
       tb_error($sformatf(
-               "ingress reject never seen: port %0d session %0d seq %0d reason %0h",
-               ingress_rejects[i].port,
-               ingress_rejects[i].frame.header.session,
-               ingress_rejects[i].frame.header.session_seq,
-               ingress_rejects[i].reason
-               ));
+             "ingress reject never seen: port %0d session %0d seq %0d reason %0h",
+             ingress_rejects[i].port,
+             ingress_rejects[i].frame.header.session,
+             ingress_rejects[i].frame.header.session_seq,
+             ingress_rejects[i].reason
+             ));
     foreach (expected_reports[i])
     if (!port_failed[expected_port[i]])
       tb_error($sformatf(

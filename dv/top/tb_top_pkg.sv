@@ -14,11 +14,11 @@ package tb_top_pkg;
 `endif
 
   // Targets of the requirements
-  localparam longint unsigned LatencyTarget = 48;
-  localparam real InterleavedTarget = 4.0;
-  localparam real SingleInstrumentTarget = 16.0;
-  localparam real FillTarget = 4.0;
-  localparam real RateTolerance = 0.01;
+  localparam longint unsigned LatencyTarget          = 48;
+  localparam real             InterleavedTarget      = 4.0;
+  localparam real             SingleInstrumentTarget = 16.0;
+  localparam real             FillTarget             = 4.0;
+  localparam real             RateTolerance          = 0.01;
 
   // Host memory read side and test writes, passed on by tb_top
   typedef struct {
@@ -26,16 +26,16 @@ package tb_top_pkg;
     bit [127:0]      data;
   } tb_poke_t;
 
-  int unsigned host_ar_ready_percent = 100;
-  int unsigned host_r_valid_percent = 100;
-  int unsigned host_r_delay_max;
+  int unsigned     host_ar_ready_percent = 100;
+  int unsigned     host_r_valid_percent  = 100;
+  int unsigned     host_r_delay_max;
   longint unsigned host_read_error_bursts[$];
-  bit host_read_error_always;
-  bit host_reads_allowed;
+  bit              host_read_error_always;
+  bit              host_reads_allowed;
   longint unsigned host_read_bursts;
   longint unsigned host_read_errors_sent;
-  bit host_irq;
-  tb_poke_t host_pokes[$];
+  bit              host_irq;
+  tb_poke_t        host_pokes[$];
 
   class crl_tb_env;
 
@@ -843,8 +843,8 @@ package tb_top_pkg;
       submit(0, make_new_order(0, 0, 0, SideBuy, OrdLimit, TifDay, price_at(0, cfg.NumTicks), 10));
       lot_inst = on_build(1);
       if (single_instrument()) redefine(0, 10, 50, 0);
-      submit(0, make_new_order(0, 0, lot_inst, SideBuy, OrdLimit, TifDay, price_at(lot_inst, 10), 15
-             ));
+      submit(0, make_new_order(
+             0, 0, lot_inst, SideBuy, OrdLimit, TifDay, price_at(lot_inst, 10), 15));
       submit(0, make_new_order(
              0, 0, lot_inst, SideBuy, OrdLimit, TifDay, price_at(lot_inst, 10), 510));
       if (single_instrument()) redefine(0, 1, 1000, 0);
@@ -876,7 +876,7 @@ package tb_top_pkg;
       if (single_instrument()) redefine(0, 1, 1000, 0);
 
       // Book checks
-      book_inst  = on_build(4);
+      book_inst = on_build(4);
 
       // On a single instrument the wrong-instrument cancel names one outside
       // the build, so it is rejected as a bad instrument
@@ -1468,8 +1468,8 @@ package tb_top_pkg;
 
     task test_iceberg_sweep_rate();
       real interval;
-      int  fills;
-      int  events_before;
+      int fills;
+      int events_before;
       quiet_setup();
       fills = 60;
       for (int i = 0; i < 6; i++)
@@ -1487,8 +1487,8 @@ package tb_top_pkg;
                  real'(fills - 1);
       $display("MEASURED iceberg_sweep_cycles_per_fill %0.2f", interval);
       if (interval > FillTarget + RateTolerance)
-        tb_error($sformatf(
-                 "iceberg sweep: %0.2f cycles per fill, target %0.2f", interval, FillTarget));
+        tb_error($sformatf("iceberg sweep: %0.2f cycles per fill, target %0.2f", interval,
+                           FillTarget));
     endtask
 
     task quiet_setup();
@@ -1526,8 +1526,8 @@ package tb_top_pkg;
       $display("MEASURED latency_accept_to_report %0d", worst);
       $display("MEASURED latency_release_to_report %0d", worst_release);
       if (worst_release > LatencyTarget)
-        tb_error($sformatf(
-                 "latency %0d cycles from release, target %0d", worst_release, LatencyTarget));
+        tb_error($sformatf("latency %0d cycles from release, target %0d", worst_release,
+                           LatencyTarget));
     endtask
 
     // With split_ports each gateway port carries its own half of the
@@ -1578,8 +1578,8 @@ package tb_top_pkg;
 
     task test_sweep_rate();
       real interval;
-      int  fills;
-      int  events_before;
+      int fills;
+      int events_before;
       quiet_setup();
       fills = 100;
       for (int i = 0; i < fills; i++) submit(1 + 2 * (i % 4), limit(3, SideSell, 10 + i / 5, 1), 0);

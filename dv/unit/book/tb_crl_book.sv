@@ -67,100 +67,100 @@ module tb_crl_book #(
   // Units under test
   // --------------------------------------------------------------------------
 
-  logic                                issue_valid;
-  logic                                issue_ready;
-  crl_issue_t                          issue;
-  logic                                finish_valid;
-  crl_finish_t                         finish;
-  logic                                book_idle;
-  logic             [        RobW-1:0] rob_head;
-  logic                                result_valid;
-  crl_rob_result_t                     result;
-  logic                                result_stall;
+  logic                                           issue_valid;
+  logic                                           issue_ready;
+  crl_issue_t                                     issue;
+  logic                                           finish_valid;
+  crl_finish_t                                    finish;
+  logic                                           book_idle;
+  logic             [        RobW-1:0]            rob_head;
+  logic                                           result_valid;
+  crl_rob_result_t                                result;
+  logic                                           result_stall;
 
-  logic                                dyn_read;
-  logic             [       InstW-1:0] dyn_read_index;
-  crl_inst_dyn_t                       dyn_read_data;
-  logic                                dyn_write;
-  logic             [       InstW-1:0] dyn_write_index;
-  crl_inst_dyn_t                       dyn_write_data;
+  logic                                           dyn_read;
+  logic             [       InstW-1:0]            dyn_read_index;
+  crl_inst_dyn_t                                  dyn_read_data;
+  logic                                           dyn_write;
+  logic             [       InstW-1:0]            dyn_write_index;
+  crl_inst_dyn_t                                  dyn_write_data;
 
-  logic                                order_req;
-  logic                                order_we;
-  logic             [       SlotW-1:0] order_addr;
-  crl_order_t                          order_wdata;
-  crl_order_t                          order_rdata;
-  logic                                next_req;
-  logic                                next_we;
-  logic             [       SlotW-1:0] next_addr;
-  logic             [       SlotW-1:0] next_wdata;
-  logic             [       SlotW-1:0] next_rdata;
-  logic                                prev_req;
-  logic                                prev_we;
-  logic             [       SlotW-1:0] prev_addr;
-  logic             [       SlotW-1:0] prev_wdata;
-  logic             [       SlotW-1:0] prev_rdata;
-  logic                                session_head_read;
-  logic             [    SessionW-1:0] session_head_index;
-  logic                                session_head_valid;
-  logic             [       SlotW-1:0] session_head;
-  logic             [       InstW-1:0] session_head_instrument;
-  logic                                session_next_read;
-  logic             [       SlotW-1:0] session_next_index;
-  logic                                session_next_valid;
-  logic             [       SlotW-1:0] session_next;
-  logic             [       InstW-1:0] session_next_instrument;
+  logic                                           order_req;
+  logic                                           order_we;
+  logic             [       SlotW-1:0]            order_addr;
+  crl_order_t                                     order_wdata;
+  crl_order_t                                     order_rdata;
+  logic                                           next_req;
+  logic                                           next_we;
+  logic             [       SlotW-1:0]            next_addr;
+  logic             [       SlotW-1:0]            next_wdata;
+  logic             [       SlotW-1:0]            next_rdata;
+  logic                                           prev_req;
+  logic                                           prev_we;
+  logic             [       SlotW-1:0]            prev_addr;
+  logic             [       SlotW-1:0]            prev_wdata;
+  logic             [       SlotW-1:0]            prev_rdata;
+  logic                                           session_head_read;
+  logic             [    SessionW-1:0]            session_head_index;
+  logic                                           session_head_valid;
+  logic             [       SlotW-1:0]            session_head;
+  logic             [       InstW-1:0]            session_head_instrument;
+  logic                                           session_next_read;
+  logic             [       SlotW-1:0]            session_next_index;
+  logic                                           session_next_valid;
+  logic             [       SlotW-1:0]            session_next;
+  logic             [       InstW-1:0]            session_next_instrument;
 
-  logic                                level_req;
-  logic                                level_we;
-  logic             [         InstW:0] level_row;
-  logic             [       TickW-1:0] level_tick;
-  crl_level_t                          level_wdata;
-  crl_level_t                          level_rdata;
-  logic                                bitmap_read;
-  logic             [         InstW:0] bitmap_read_row;
-  logic             [Cfg.NumTicks-1:0] bitmap_read_data;
-  logic                                bitmap_write;
-  logic             [         InstW:0] bitmap_write_row;
-  logic             [Cfg.NumTicks-1:0] bitmap_write_data;
-  logic                                ffs_low_request;
-  logic             [Cfg.NumTicks-1:0] ffs_low_bits;
-  logic                                ffs_low_valid;
-  logic                                ffs_low_found;
-  logic             [       TickW-1:0] ffs_low_index;
-  logic                                ffs_high_request;
-  logic             [Cfg.NumTicks-1:0] ffs_high_bits;
-  logic                                ffs_high_valid;
-  logic                                ffs_high_found;
-  logic             [       TickW-1:0] ffs_high_index;
+  logic                                           level_req;
+  logic                                           level_we;
+  logic             [         InstW:0]            level_row;
+  logic             [       TickW-1:0]            level_tick;
+  crl_level_t                                     level_wdata;
+  crl_level_t                                     level_rdata;
+  logic                                           bitmap_read;
+  logic             [         InstW:0]            bitmap_read_row;
+  logic             [Cfg.NumTicks-1:0]            bitmap_read_data;
+  logic                                           bitmap_write;
+  logic             [         InstW:0]            bitmap_write_row;
+  logic             [Cfg.NumTicks-1:0]            bitmap_write_data;
+  logic                                           ffs_low_request;
+  logic             [Cfg.NumTicks-1:0]            ffs_low_bits;
+  logic                                           ffs_low_valid;
+  logic                                           ffs_low_found;
+  logic             [       TickW-1:0]            ffs_low_index;
+  logic                                           ffs_high_request;
+  logic             [Cfg.NumTicks-1:0]            ffs_high_bits;
+  logic                                           ffs_high_valid;
+  logic                                           ffs_high_found;
+  logic             [       TickW-1:0]            ffs_high_index;
 
-  logic                                auction_request;
-  logic                                auction_totals;
-  logic             [       TickW-1:0] auction_low_tick;
-  logic             [       TickW-1:0] auction_high_tick;
-  logic                                auction_ref_valid;
-  logic             [       TickW-1:0] auction_ref_tick;
-  logic             [      PriceW-1:0] auction_base_price;
-  logic             [            15:0] auction_tick_size;
-  logic                                auction_entry_valid;
-  crl_side_e                           auction_entry_side;
-  logic                                auction_entry_occupied;
-  logic             [    QtyW+SlotW:0] auction_entry_quantity;
-  crl_auction_ctx_t                    auction_ctx_out;
-  logic             [       TickW-1:0] auction_next_low;
-  logic             [       TickW-1:0] auction_next_high;
-  logic                                auction_valid;
-  crl_auction_ctx_t                    auction_ctx_in;
-  crl_events_t                         match_events;
+  logic                                           auction_request;
+  logic                                           auction_totals;
+  logic             [       TickW-1:0]            auction_low_tick;
+  logic             [       TickW-1:0]            auction_high_tick;
+  logic                                           auction_ref_valid;
+  logic             [       TickW-1:0]            auction_ref_tick;
+  logic             [      PriceW-1:0]            auction_base_price;
+  logic             [            15:0]            auction_tick_size;
+  logic                                           auction_entry_valid;
+  crl_side_e                                      auction_entry_side;
+  logic                                           auction_entry_occupied;
+  logic             [    QtyW+SlotW:0]            auction_entry_quantity;
+  crl_auction_ctx_t                               auction_ctx_out;
+  logic             [       TickW-1:0]            auction_next_low;
+  logic             [       TickW-1:0]            auction_next_high;
+  logic                                           auction_valid;
+  crl_auction_ctx_t                               auction_ctx_in;
+  crl_events_t                                    match_events;
 
-  logic                                pool_init_done;
-  logic                                ladder_init_done;
-  logic                                alloc_valid;
-  logic             [    OrderIdW-1:0] alloc_id;
-  logic                                alloc_pop;
-  logic                                retire_valid;
-  logic                                retire_ready;
-  crl_retire_t                         retire;
+  logic                                           pool_init_done;
+  logic                                           ladder_init_done;
+  logic                                           alloc_valid;
+  logic             [    OrderIdW-1:0]            alloc_id;
+  logic                                           alloc_pop;
+  logic                                           retire_valid;
+  logic                                           retire_ready;
+  crl_retire_t                                    retire;
 
   crl_match #(
       .Cfg(Cfg)
@@ -700,12 +700,12 @@ module tb_crl_book #(
 
     while (window.size() >= WindowSize) step();
 
-    msg.rob_index  = next_rob;
-    msg.gseq       = next_gseq;
-    msg.timestamp  = next_gseq * 10;
+    msg.rob_index = next_rob;
+    msg.gseq      = next_gseq;
+    msg.timestamp = next_gseq * 10;
     msg.base_price = PriceBase;
     msg.tick_size  = 16'(PriceStep);
-    next_rob       = RobW'((next_rob + 1) % Cfg.MaxInFlight);
+    next_rob      = RobW'((next_rob + 1) % Cfg.MaxInFlight);
     next_gseq++;
     entry.front_done     = 1'b0;
     entry.issued         = 1'b0;
@@ -2422,9 +2422,8 @@ module tb_crl_book #(
   // between the ops under test are single-op cancels and adds
   task automatic filler(int unsigned count);
     for (int unsigned number = 0; number < count; number++) begin
-      release_message(
-          new_order(
-          3 + number % (NumRateInstruments - 3), number % 4, SideBuy, MidTick - 6 - number % 3, 1));
+      release_message(new_order(3 + number % (NumRateInstruments - 3), number % 4, SideBuy,
+                                MidTick - 6 - number % 3, 1));
     end
   endtask
 
@@ -2483,8 +2482,8 @@ module tb_crl_book #(
         int unsigned quantity;
         quantity = 1 + $urandom_range(3);
         if (Cfg.EnIceberg && index == 1) begin
-          release_message(
-              new_order(0, 1, SideSell, MidTick, 3 * quantity, OrdIceberg, TifDay, 1'b0, quantity));
+          release_message(new_order(0, 1, SideSell, MidTick, 3 * quantity, OrdIceberg, TifDay,
+                                    1'b0, quantity));
           total += 3 * quantity;
         end else begin
           release_message(new_order(0, 2 + index % 2, SideSell, MidTick, quantity));
@@ -2551,8 +2550,7 @@ module tb_crl_book #(
         side = $urandom_range(1);
         tick = side ? MidTick + 1 + $urandom_range(1) : MidTick - 1 - $urandom_range(1);
         if ($urandom_range(2) == 0) begin
-          release_message(new_order(inst, 2 + $urandom_range(1), side, tick, 1 + $urandom_range(5)
-                          ));
+          release_message(new_order(inst, 2 + $urandom_range(1), side, tick, 1 + $urandom_range(5)));
         end
         release_message(new_order(inst, 1, side, tick, 1 + $urandom_range(5)));
       end
@@ -2644,10 +2642,10 @@ module tb_crl_book #(
     expect_empty(1, SideSell);
   endtask
 
-  `include "dv/unit/book/tb_crl_book_session.svh"
-  `include "dv/unit/book/tb_crl_book_sched.svh"
-  `include "dv/unit/book/tb_crl_book_core.svh"
-  `include "dv/unit/book/tb_crl_book_state.svh"
+`include "dv/unit/book/tb_crl_book_session.svh"
+`include "dv/unit/book/tb_crl_book_sched.svh"
+`include "dv/unit/book/tb_crl_book_core.svh"
+`include "dv/unit/book/tb_crl_book_state.svh"
 
   // Sweeps whose every fill takes the remaining quantity that the fill before
   // it left in the context, with the next fill issued 4, 8 or 12 cycles later
@@ -2668,9 +2666,8 @@ module tb_crl_book #(
           int unsigned quantity;
           quantity = 1 + $urandom_range(4);
           if (Cfg.EnIceberg && (round + level + index) % 4 == 0) begin
-            release_message(
-                new_order(
-                0, 1 + index % 3, side, tick, 3 * quantity, OrdIceberg, TifDay, 1'b0, quantity));
+            release_message(new_order(0, 1 + index % 3, side, tick, 3 * quantity, OrdIceberg,
+                                      TifDay, 1'b0, quantity));
             total += 3 * quantity;
           end else begin
             release_message(new_order(0, 1 + index % 3, side, tick, quantity));
@@ -2705,9 +2702,8 @@ module tb_crl_book #(
         inst = (number % 3 == 2 && NumTestInstruments > 1) ? 1 + round % (NumTestInstruments - 1) :
                                                              0;
         if (inst == 0) begin
-          release_message(
-              new_order(0, 1, side, side ? MidTick + depth : MidTick - depth, 1 + $urandom_range(3)
-              ));
+          release_message(new_order(0, 1, side, side ? MidTick + depth : MidTick - depth,
+                                    1 + $urandom_range(3)));
           depth++;
         end else begin
           release_message(new_order(inst, 1, side, side ? MidTick + 8 : MidTick - 8, 2));
@@ -2751,8 +2747,8 @@ module tb_crl_book #(
           end
           1: begin
             if (Cfg.EnIceberg) begin
-              release_message(new_order(
-                              0, 2, side, tick, 3 * quantity, OrdIceberg, TifDay, 1'b0, quantity));
+              release_message(new_order(0, 2, side, tick, 3 * quantity, OrdIceberg, TifDay,
+                                        1'b0, quantity));
               total += 3 * quantity;
             end else begin
               release_message(new_order(0, 2, side, tick, quantity));
@@ -2768,10 +2764,9 @@ module tb_crl_book #(
       end
       if (round % 3 == 2) begin
         for (int unsigned level = 0; level < 3; level++) begin
-          release_message(
-              new_order(
-              0, 2, !side, side ? MidTick - 1 - level * gap : MidTick + 1 + level * gap, 1 + level
-              ));
+          release_message(new_order(0, 2, !side,
+                                    side ? MidTick - 1 - level * gap : MidTick + 1 + level * gap,
+                                    1 + level));
         end
         wait_idle();
         release_message(mass_inst_msg(0, 0, 1'b1));
@@ -2857,69 +2852,69 @@ module tb_crl_book #(
         check_books(NumRateInstruments);
         for (int unsigned inst = 0; inst < NumRateInstruments; inst++) expect_dyn(inst, 1'b0);
       end
-      "sweep":                test_sweep();
-      "interval":             test_interval();
-      "named":                test_named();
-      "stale":                test_stale();
-      "modify":               test_modify();
-      "exhaust":              test_exhaust();
-      "halt":                 test_halt();
-      "fok":                  test_fok_exact();
-      "stp":                  test_stp_sweep();
-      "fok_own":              test_fok_own_group();
-      "fok_queue":            test_fok_queue();
-      "stp_decrement":        test_stp_decrement();
-      "auction":              test_auction();
-      "call_random":          test_auction_random(messages);
-      "rate_3inst":           test_rate(3, messages);
-      "rate_8inst":           test_rate(NumRateInstruments, messages);
-      "fill_one":             test_fill_one(NumRateInstruments, messages);
-      "neighbours":           test_cancel_neighbours(messages);
-      "mass_level":           test_mass_session_level(messages);
-      "mass_inst":            test_mass_instrument_rate(messages);
-      "iceberg_sweep":        test_iceberg_sweep();
-      "dropped":              test_dropped_continuation(messages);
-      "park_resume":          test_park_resume(messages);
-      "stale_busy":           test_stale_busy(messages);
-      "mass_return":          test_mass_return(messages);
-      "resume_own":           test_resume_own(messages);
-      "modify_filled":        test_modify_fill_cancel(messages);
-      "mass_stalled":         test_mass_stalled(messages);
-      "stp_modify":           test_stp_modify();
-      "mass_changed":         test_mass_changed();
-      "uncross_next":         test_uncross_next();
-      "iceberg_lone":         test_iceberg_lone();
-      "stp_dec_ice":          test_stp_decrement_iceberg();
-      "mass_one_inst":        test_mass_session_one(messages);
-      "mass_gap":             test_mass_session_gap($test$plusargs("messages=") ? messages : 100);
-      "fok_hidden":           test_fok_hidden_behind_own();
-      "after_reset":          test_after_reset();
-      "bypass_cancel":        test_bypass_neighbours(messages);
-      "bypass_sweep":         test_bypass_sweep(messages);
-      "bypass_level":         test_bypass_level_move(messages);
-      "bypass_mass":          test_bypass_mass_return(messages);
-      "uncross_ice":          test_uncross_refill();
-      "wide_level":           test_wide_level();
-      "session_fill":         test_session_fill_neighbours(messages);
-      "session_walk":         test_session_walk_unlinked();
-      "session_modify":       test_session_modify_contra();
-      "session_edges":        test_session_head_tail();
-      "session_pairs":        test_session_cancel_pairs(messages);
-      "session_backlog":      test_session_walk_backlog(messages);
+      "sweep":         test_sweep();
+      "interval":      test_interval();
+      "named":         test_named();
+      "stale":         test_stale();
+      "modify":        test_modify();
+      "exhaust":       test_exhaust();
+      "halt":          test_halt();
+      "fok":           test_fok_exact();
+      "stp":           test_stp_sweep();
+      "fok_own":       test_fok_own_group();
+      "fok_queue":     test_fok_queue();
+      "stp_decrement": test_stp_decrement();
+      "auction":       test_auction();
+      "call_random":   test_auction_random(messages);
+      "rate_3inst":    test_rate(3, messages);
+      "rate_8inst":    test_rate(NumRateInstruments, messages);
+      "fill_one":      test_fill_one(NumRateInstruments, messages);
+      "neighbours":    test_cancel_neighbours(messages);
+      "mass_level":    test_mass_session_level(messages);
+      "mass_inst":     test_mass_instrument_rate(messages);
+      "iceberg_sweep": test_iceberg_sweep();
+      "dropped":       test_dropped_continuation(messages);
+      "park_resume":   test_park_resume(messages);
+      "stale_busy":    test_stale_busy(messages);
+      "mass_return":   test_mass_return(messages);
+      "resume_own":    test_resume_own(messages);
+      "modify_filled": test_modify_fill_cancel(messages);
+      "mass_stalled":  test_mass_stalled(messages);
+      "stp_modify":    test_stp_modify();
+      "mass_changed":  test_mass_changed();
+      "uncross_next":  test_uncross_next();
+      "iceberg_lone":  test_iceberg_lone();
+      "stp_dec_ice":   test_stp_decrement_iceberg();
+      "mass_one_inst": test_mass_session_one(messages);
+      "mass_gap":      test_mass_session_gap($test$plusargs("messages=") ? messages : 100);
+      "fok_hidden":    test_fok_hidden_behind_own();
+      "after_reset":   test_after_reset();
+      "bypass_cancel": test_bypass_neighbours(messages);
+      "bypass_sweep":  test_bypass_sweep(messages);
+      "bypass_level":  test_bypass_level_move(messages);
+      "bypass_mass":   test_bypass_mass_return(messages);
+      "uncross_ice":   test_uncross_refill();
+      "wide_level":    test_wide_level();
+      "session_fill":  test_session_fill_neighbours(messages);
+      "session_walk":  test_session_walk_unlinked();
+      "session_modify": test_session_modify_contra();
+      "session_edges": test_session_head_tail();
+      "session_pairs": test_session_cancel_pairs(messages);
+      "session_backlog": test_session_walk_backlog(messages);
       "session_place_cancel": test_session_place_cancel(messages);
-      "session_next":         test_session_next_bypass(messages);
-      "progress_sweep":       test_progress_sweep(messages);
-      "walk_row":             test_walk_row(messages);
-      "follow_tick":          test_follow_tick(messages);
-      "record_scan":          test_record_scan_mix(messages);
-      "sched_cases":          test_sched_cases(messages);
-      "core_fok":             test_core_fok_levels();
-      "core_follow":          test_core_slack_follow(messages);
-      "core_stp":             test_core_stp_sweep();
-      "core_band":            test_core_band();
-      "core_named_wide":      test_core_named_wide();
-      "state_cross":          test_state_cross();
-      default:                $fatal(1, "unknown test %s", test_name);
+      "session_next":  test_session_next_bypass(messages);
+      "progress_sweep": test_progress_sweep(messages);
+      "walk_row":      test_walk_row(messages);
+      "follow_tick":   test_follow_tick(messages);
+      "record_scan":   test_record_scan_mix(messages);
+      "sched_cases":   test_sched_cases(messages);
+      "core_fok":      test_core_fok_levels();
+      "core_follow":   test_core_slack_follow(messages);
+      "core_stp":      test_core_stp_sweep();
+      "core_band":     test_core_band();
+      "core_named_wide": test_core_named_wide();
+      "state_cross":   test_state_cross();
+      default:         $fatal(1, "unknown test %s", test_name);
     endcase
     wait_idle();
     check_books(NumRateInstruments);
